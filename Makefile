@@ -1,0 +1,59 @@
+# Chuzhou-FEC build and test
+
+BUILD ?= build
+JOBS ?= 4
+VERILATOR ?= verilator
+PYTHON ?= python3
+CXXFLAGS_TB = -std=c++17 -O2 -Wno-unused-parameter
+VERILATOR_TB = $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  -CFLAGS "$(CXXFLAGS_TB)"
+
+RTL_F = rtl/czf.f
+LINT_WAIVERS = rtl/czf_lint.vlt
+
+.PHONY: all lint elab test code code-check accuracy synth pnr mutants clean
+
+all: lint elab test
+
+-include dv/model/model.mk
+-include dv/core_tb/tb.mk
+-include dv/tx_tb/tb.mk
+-include dv/framer_tb/tb.mk
+-include dv/output_tb/tb.mk
+-include dv/top_tb/tb.mk
+-include syn/syn.mk
+-include dv/mutants/mutants.mk
+
+# Lint both shipped configurations with Verilator and slang
+lint:
+	@echo "lint: verilator -Wall, full-size configuration"
+	$(VERILATOR) --lint-only -Wall $(LINT_WAIVERS) -f $(RTL_F) --top-module czf_top
+	@echo "lint: verilator -Wall, layout configuration"
+	$(VERILATOR) --lint-only -Wall +define+CZF_LAYOUT $(LINT_WAIVERS) -f $(RTL_F) --top-module czf_top
+	@echo "lint: slang, full-size configuration"
+	slang -q --top czf_top -f $(RTL_F)
+	@echo "lint: slang, layout configuration"
+	slang -q --top czf_top -D CZF_LAYOUT -f $(RTL_F)
+	@echo "lint: passed"
+
+# Elaborate the whole design in Yosys and look for structural faults
+elab:
+	@mkdir -p $(BUILD)/elab
+	@echo "elab: yosys read_slang, full-size configuration"
+	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
+	@echo "elab: passed, no latch, loop, undriven or multiply driven net"
+
+
+# Check the committed default code against its generator
+code-check:
+	$(PYTHON) util/czf_peg.py --check --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
+
+code:
+	$(PYTHON) util/czf_peg.py --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
+
+test: code-check test-model test-core test-tx test-framer test-output test-top
+	@echo "test: all suites passed"
+
+clean:
+	rm -rf $(BUILD)

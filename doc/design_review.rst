@@ -1,0 +1,168 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and a second time later from the same documents.
+Each row below gives a failing case that was shown on the plan, its severity,
+the fix and the test or run that covers it. What those tests gave on the RTL
+is listed under Results.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 1
+     - The layer-to-layer loop was one cycle longer than claimed. The next
+       layer issued a shared column while C of the previous layer still held
+       its scoreboard bit, and a macro bank returns old data when a read and a
+       write meet on one edge, so every transition stalled.
+     - high
+     - Stage I treats a column written by C in the same cycle as free and takes
+       its rotation from C. A claim wins over a clear. The APP bank is
+       write-through.
+     - ``make test-core``: two layers sharing one column per lane, and the
+       cycles per iteration of the default code. Core assertion: no A-stage
+       read of a column with a write in flight.
+   * - 2
+     - Stage B (subtract, magnitude, two-minimum over eight lanes and the
+       running merge) is about twice the cycle. Split, the loop has four
+       stages, and base-row order then stalls at every transition.
+     - high
+     - B is split into B1 and B2. Profiles carry a layer processing order.
+     - ``make synth`` timing of the core stages at the slow corner.
+       ``make test-core`` cycles per iteration.
+   * - 3
+     - The simple schedule rules do not prevent stalls between layers two
+       apart.
+     - medium
+     - The default code generator contains a cycle model of the core schedule
+       and keeps only codes within 30 cycles per iteration.
+     - ``make code-check`` and ``make test-core``: the generator's count equals
+       the measured count.
+   * - 4
+     - Early stop cancelled layers that had claimed scoreboard bits, so the
+       next codeword never issued. Rotations recorded at claim would also have
+       unloaded a bad payload marked good.
+     - high
+     - Cancellation releases claims. Scoreboard and per-column state are
+       cleared at codeword start. The committed rotation changes only in C.
+     - ``make test-core``: back-to-back codewords stopping at every layer
+       position. Core assertion: scoreboard empty at unload.
+   * - 5
+     - A receive profile switch while unlocked happened at once and overwrote
+       the schedules of cores still decoding.
+     - high
+     - The switch always waits for every core to drain.
+     - ``make test-top``: switch requested in the cycle after loss of lock with
+       every core busy.
+   * - 6
+     - The alignment length was checked against ``k`` only at profile
+       selection, so a longer word written later overflowed the systematic
+       positions.
+     - medium
+     - The check also runs when the length is written and when a side is
+       enabled.
+     - ``make test-top``: register test of the three refusals.
+   * - 7
+     - The encoder and receive path ran at Z bits per cycle, so small-Z
+       profiles could not carry the line.
+     - medium
+     - The encoder takes 256 payload bits per cycle for every Z. The
+       dispatcher writes up to eight blocks per cycle.
+     - ``make test-tx`` line-rate tests at Z = 17, 64, 100 and 256.
+       ``make test-top`` receive rate tests at Z = 64 and 128.
+   * - 8
+     - Encoder double buffering put two blocks per cycle on a one-block line,
+       and the ``p`` rotation had no rotator.
+     - medium
+     - One accumulator set, payload paused only while parity occupies the
+       line, and a rotator of its own for ``p``.
+     - ``make test-tx``: full-rate transmit with every codeword checked for
+       zero syndrome by the model.
+   * - 9
+     - Budget figures were wrong, and at the full input rate latency drifts
+       past 320 cycles.
+     - medium
+     - Figures corrected. Latency is measured at the default code's 125 Gb/s
+       with the full-rate figure beside it.
+     - ``make test-top``: throughput and latency targets.
+   * - 10
+     - ``make pnr`` at two cores and Z_MAX 64 is far past the machine with
+       arrays in flops.
+     - high
+     - Arrays of about 1 kbit and up map to macros in the layout build. Units
+       still too large are laid out at a reduced size or as slices.
+     - ``make synth`` cell counts per unit at the layout configuration.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 11
+     - With row weight 20 in every layer, two rows with disjoint parity columns
+       need at least 36 systematic circulants in 32 columns, so every
+       transition shares a column. Each shared transition costs a stall, so an
+       iteration takes 32 cycles against the required 30.
+     - high
+     - The default code has unequal row weights with column-disjoint
+       transitions, found by the generator's cycle model.
+     - ``make code-check`` and ``make test-core`` cycles per iteration.
+   * - 12
+     - A codeword corrected late in the last iteration was reported
+       uncorrectable, because the stop rule needed a full clean sweep.
+     - high
+     - Per-layer valid flags decide the early stop. At the iteration limit the
+       layers whose flag is clear are checked against the final hard
+       decisions, and only a failing check marks the codeword uncorrectable.
+       The model follows the same rule.
+     - ``make test-core``: codewords that reach the limit corrected late and
+       truly uncorrectable.
+   * - 13
+     - A short layer after a long one entered pass two while the long layer was
+       still writing, so two writes met on one bank.
+     - high
+     - A layer's final issue waits until its pass two can start after the
+       previous layer's pass two has ended. The cycle model has the same rule.
+     - ``make test-core``: row weight 32 with eight circulants in one lane
+       followed by a short layer. Core assertions on the Q buffer.
+   * - 14
+     - Clearing the receive enable in mid-codeword left a half-filled input
+       buffer, and the in-order output waited forever for its tag.
+     - high
+     - A disable takes effect at the next superframe boundary on both sides.
+       Each side has an idle status bit, and framer settings are refused until
+       both sides are idle.
+     - ``make test-top``: enables cleared and set again in mid-traffic.
+       ``make test-tx`` disable in mid-superframe.
+   * - 15
+     - A receive switch could overtake codewords still in the framer and
+       dispatcher, because the drain condition looked only at the cores.
+     - high
+     - The drain condition also requires the framer's output stages and the
+       dispatcher to be empty with nothing outstanding.
+     - ``make test-top``: switch with a small-Z profile and the last codewords
+       of a superframe still in flight.
+   * - 16
+     - A profile could be edited during or after validation and still count as
+       valid.
+     - high
+     - Every accepted write to a profile clears its valid status, and writes
+       are refused while it is being validated.
+     - ``make test-top``: register tests of writes during and after
+       validation.

@@ -1,0 +1,13 @@
+# Structural check of the whole design
+read_slang -f rtl/czf.f --top czf_top
+hierarchy -check -top czf_top
+proc
+opt_clean
+
+# Fail on any latch
+select -assert-none t:$dlatch t:$adlatch t:$sr t:$dlatchsr
+
+# Fail on loops, multiple drivers and used but undriven wires
+check -assert
+
+stat
