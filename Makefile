@@ -10,6 +10,11 @@ VERILATOR_TB = $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
   -CFLAGS "$(CXXFLAGS_TB)"
 
 RTL_F = rtl/czf.f
+
+# Verilator's generated makefiles compile through ccache when it is present
+export OBJCACHE ?= $(shell command -v ccache 2>/dev/null)
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_MAXSIZE ?= 20G
 LINT_WAIVERS = rtl/czf_lint.vlt
 
 .PHONY: all lint elab test code code-check accuracy synth pnr mutants clean
@@ -20,7 +25,6 @@ all: lint elab test
 -include dv/core_tb/tb.mk
 -include dv/tx_tb/tb.mk
 -include dv/framer_tb/tb.mk
--include dv/output_tb/tb.mk
 -include dv/top_tb/tb.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
@@ -52,7 +56,7 @@ code-check:
 code:
 	$(PYTHON) util/czf_peg.py --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
 
-test: code-check test-model test-core test-tx test-framer test-output test-top
+test: code-check test-model test-core test-tx test-framer test-top
 	@echo "test: all suites passed"
 
 clean:

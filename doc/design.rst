@@ -163,11 +163,12 @@ The issue rules, which the default code's cycle model reproduces exactly:
   is free unless an earlier layer's write of it is pending at a later cycle. A
   write in the same cycle counts as free, and the rotation is then taken from
   stage C.
-* The layer's final issue waits until ``t + 3 > Cend(previous layer)``, so that
+* The layer's final issue waits until ``t + 4 > Cend(previous layer)``, so that
   its pass two starts after the previous layer's pass two has ended. The next
   layer starts issuing in the cycle after the final issue.
-* Pass two of a layer runs from ``Cstart = tlast + 3`` for ``W`` cycles. In its
-  ``k``-th cycle each lane writes the ``k``-th entry it issued.
+* Pass two of a layer runs from ``Cstart = tlast + 4`` for ``W`` cycles, because
+  the last group passes A, B1 and B2 after its issue cycle. In its ``k``-th
+  cycle each lane writes the ``k``-th entry it issued.
 
 The early stop flags of the interface specification are set at the end of a
 layer's pass one (B2) and cleared by the sign-change flags of pass two (C), and

@@ -1,5 +1,5 @@
 # Structural check of the whole design
-read_slang -f rtl/czf.f --top czf_top
+read_slang --unroll-limit 1000000 -D CZF_LAYOUT -f rtl/czf.f --top czf_top
 hierarchy -check -top czf_top
 proc
 opt_clean

@@ -1,0 +1,1 @@
+rtl/out/czf_output.sv

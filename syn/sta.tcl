@@ -1,0 +1,14 @@
+# Static timing of a synthesized unit at the slow corner
+set top $::env(SYN_TOP)
+set out $::env(SYN_OUT)
+foreach lib [split $::env(SYN_LIBS) " "] {
+  read_liberty $lib
+}
+read_verilog $out/netlist.v
+link_design $top
+read_sdc syn/czf.sdc
+report_checks -path_delay max -group_path_count 1 -digits 1 > $out/timing.txt
+report_worst_slack -max -digits 1 > $out/wns.txt
+report_wns -digits 1 >> $out/wns.txt
+report_tns -digits 1 >> $out/wns.txt
+exit
