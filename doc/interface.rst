@@ -336,7 +336,8 @@ order.
 
 A profile is valid only after it has been committed and has passed validation.
 The validator reads the header and the entries of base rows ``0`` to ``mb-1``,
-entries ``0`` to ``weight-1``, and finishes within 600 cycles of the commit. If
+entries ``0`` to ``weight-1``, and finishes within 600 cycles of the commit.
+Each APB read of an entry of the profile being validated delays it by one cycle. If
 a profile has several faults, its status is the lowest code among them.
 
 .. list-table::
@@ -410,9 +411,13 @@ Profile switching
 You select a profile per side by writing ``TX_SELECT`` or ``RX_SELECT``. The
 write is accepted when the profile is valid, no switch is pending on that side
 and ``AW_LEN`` is below ``k`` of the profile. Otherwise it is refused with
-``pslverr`` and the reason is left in ``SELECT_STATUS``. An accepted select
-makes the profile pending on that side. Selecting the active profile performs a
-full switch.
+``pslverr`` and the reason is left in ``SELECT_STATUS``. When several reasons
+apply, ``SELECT_STATUS`` gives the first of pending, not valid and alignment
+too long. An accepted select makes the profile pending on that side. Selecting
+the active profile performs a full switch. ``STATUS.TX_ACTIVE`` and
+``RX_ACTIVE`` change when the new profile starts to load, and the pending flag
+clears and the switch-done cause is set when loading ends. Committing a valid
+profile that is not in use is accepted and validates it again.
 
 A receive switch waits for the end of the superframe being delivered, holds the
 framer there with ``s_axis_llr_tready`` low, waits until every codeword already
@@ -439,7 +444,9 @@ Registers
 
 All registers are 32 bits. Unlisted bits read as zero and are ignored on write.
 An access to an unmapped address completes with ``pslverr`` high and reads zero.
-A refused write changes nothing. Register reads complete in the access phase
+A write to a read-only register is refused with ``pslverr``, and a read of a
+write-only register returns zero without an error. A refused write changes
+nothing. Register reads complete in the access phase
 (no wait states) except profile entries, which take one wait state. From reset
 until the default profile is loaded, ``pready`` stays low.
 
@@ -547,9 +554,11 @@ Statistics are read through a snapshot. Writing ``CMD.SNAPSHOT`` copies every
 counter to its shadow register in one cycle, and the ``STAT_*`` addresses read
 the shadows, so a set read after one snapshot is coherent. An event in the same
 cycle as the snapshot may fall on either side of it, but it is counted exactly
-once over successive snapshots. ``CMD.STATS_CLEAR`` zeroes every counter, and
-an event in the same cycle may be lost. Both may be written together, in which
-case the snapshot takes the values before the clear.
+once over successive snapshots. ``CMD.STATS_CLEAR`` zeroes every counter. An
+event in the same cycle as the clear is counted after it. Both may be written
+together, in which case the snapshot takes the values before the clear. An
+iteration count outside 1 to 16 cannot occur, and would fall in no bin. The
+loading of the default profile after reset raises no interrupt cause.
 
 Profile window, at offset from the profile's base:
 
@@ -622,7 +631,7 @@ Rules where requests meet
    * - Select of a profile with ``k <= AW_LEN``
      - Refused with ``pslverr``, ``SELECT_STATUS`` 2
    * - Write to ``FRAMER_CFG`` or ``AW_WORD*`` unless ``TX_IDLE`` and
-       ``RX_IDLE`` are both high
+       ``RX_IDLE`` are both high and neither enable bit is set
      - Refused with ``pslverr``
    * - ``FRAMER_CFG`` write with a field out of range, or with ``AW_LEN`` not
        below ``k`` of every active and pending profile of both sides
