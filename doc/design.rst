@@ -62,7 +62,8 @@ cycle on. ``kb`` is filled in as ``nb - mb``.
 
 The schedule is broadcast on ``rx_sched_valid`` with ``rx_sched_entry`` (to
 every core) and on ``tx_sched_valid`` with ``tx_sched_entry`` (to the encoder),
-one ``czf_sched_entry_t`` per cycle, in processing order: position 0 to
+at most one ``czf_sched_entry_t`` per cycle with gaps allowed, in processing
+order: position 0 to
 ``mb-1``, and within a position the entries of its base row in list order.
 ``last`` marks the final entry. After reset the loader writes the default code
 into profile 0 and broadcasts it to both sides before ``STATUS.READY`` rises.

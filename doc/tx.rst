@@ -1,0 +1,329 @@
+Transmit unit
+=============
+
+The transmit unit ``czf_tx`` turns the payload stream into the coded line. It
+contains three modules in a row. ``czf_tx_framer`` decides what every line beat
+holds and fills in the systematic bits, ``czf_encoder`` computes the parity of
+each codeword, and ``czf_tx_gearbox`` places the parity next to the systematic
+bits and drives ``m_axis_txc``. Every stage handles one line beat per cycle, so
+the line is the only limit on the rate except for the small profiles listed
+under Known limitations.
+
+Design
+------
+
+Line pieces
+~~~~~~~~~~~
+
+The framer walks the line one beat at a time. It keeps the end of the current
+codeword's systematic run and the end of its parity, both counted from the
+start of the current beat, and steps them down by 256 per beat. From these it
+cuts each beat into a piece (``czf_tx_slot_t``): an optional tail of the
+previous codeword's parity, the systematic run, and the head of this
+codeword's parity. A beat that is parity only is a piece with no systematic
+bits. When a codeword's parity ends inside the beat, the next codeword's run
+joins the same piece if it reaches the beat end and the encoder can take its
+blocks in the next cycle (see below). Otherwise the piece ends where the next
+run begins, and the rest of the beat is a second piece.
+
+The systematic bits are placed at their line positions in the piece. The
+alignment word is taken from ``ctrl.aw_word`` for the first ``aw_len``
+systematic bits of codeword 0, and the payload fills the rest in order. The
+payload is read from a window of two beats at a bit offset, with one funnel
+shift for each run and one for the alignment word. ``s_axis_txp_tready``
+comes from a two-entry queue in front of the window, so it is registered.
+
+Encoder
+~~~~~~~
+
+Every piece goes to the encoder and, in the same cycle, into an eight-entry
+queue in the gearbox. The encoder stages are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - E0
+     - Find the column blocks that the piece touches, from the running block
+       index and its line offset, and give each block to a lane
+   * - E1
+     - Extract each block with a funnel shift, join it with the part held from
+       the previous piece, read the lane's column table
+   * - E2
+     - Rotate each whole block by every shift of its column (eight rotators per
+       lane)
+   * - E3
+     - Add the rotated blocks into the row accumulators ``lambda_i``
+   * - Capture
+     - Fold the accumulators, form ``p`` and the prefix XOR of the rows
+   * - Bank
+     - Rotate ``p`` by ``a`` and store ``p`` and every ``q_i`` in one of two
+       parity banks
+
+Column block ``j`` is handled by lane ``j mod 8``. When Z is at most half of
+Z_MAX, each lane splits into two halves that work on two blocks at once
+(blocks ``j`` and ``j+8``), so sixteen blocks can finish per cycle. This is
+what carries Z = 17 at line rate. The rotators then rotate each half on its
+own, each accumulator holds two partial sums in its two halves, and the
+capture stage folds them. A block that is cut by the end of a piece is held in
+its lane until the rest arrives, and it is rotated once, when it is whole.
+
+A piece that holds two runs does not stop the line. The first run closes its
+codeword in E0 as usual. The second run is kept in a carry register and is
+extracted together with the next piece, which always continues the same
+codeword. The framer joins two runs only when that next cycle has at most one
+whole block per half lane, or per lane above half of Z_MAX. That holds when
+the second run starts at ``513 - 17*Z`` or ``513 - 9*Z`` or later, which is
+always the case for Z of 32 and above in the full-size build.
+
+The column table holds up to eight (row, shift) pairs per column, stored per
+lane. It is built only from the schedule broadcast, and an entry is valid only
+if its index is below the column's entry count, which is reset. The parity
+shifts ``a`` and ``x`` are read from the entries of column ``kb``.
+
+A finished codeword waits in the accumulators until the capture stage is free.
+The capture stage waits for a free bank. The two banks are filled in turn, so
+one codeword's parity is placed while the next one's is written.
+
+Gearbox
+~~~~~~~
+
+The gearbox reads the queue and places the parity pieces of each slot with 17
+placers, one per parity block that can touch a beat. Each placer shifts one
+block of the current bank to its line offset. The placers past the second are
+narrower, because a block that far into a beat must be short. The beat is
+collected in an accumulator and handed to the output register when the piece
+that ends it has been placed. The queue covers the latency from a piece to its
+parity, so after the first codeword the parity is ready when its beat reaches
+the gearbox. A piece that holds a parity tail, a whole run and a parity head
+(``k`` below 255) uses both banks at once. The first eight placers take the
+tail from one bank and the other nine take the head from the other, so the
+placers of the second group are at least 64 bits wide. This is done for Z of
+32 to 63, where each part has at most five blocks. Below Z = 32 such a piece
+takes two cycles.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Description
+   * - ``ctrl``
+     - in
+     - ``tx_enable``, ``aw_word`` and ``aw_len`` are used
+   * - ``tx_hdr``
+     - in
+     - Active transmit header, read while the side runs and after a switch
+   * - ``tx_sched_valid``, ``tx_sched_entry``
+     - in
+     - Schedule broadcast, used to rebuild the column table
+   * - ``tx_hold``
+     - in
+     - Switch request
+   * - ``tx_held``
+     - out
+     - Stopped at a superframe boundary (or stopped), with no piece, codeword or
+       parity left inside and the output register empty
+   * - ``tx_idle``
+     - out
+     - Side stopped and drained in the same sense
+   * - ``s_axis_txp``
+     - in
+     - Payload stream, ``tready`` low while the side is stopped
+   * - ``m_axis_txc``
+     - out
+     - Coded line with ``tuser`` = ``{sf_offset, sf_start}``
+
+Stopping and switching
+----------------------
+
+The framer looks at ``tx_enable`` and ``tx_hold`` when it reaches the end of
+the parity of codeword 7. If ``tx_enable`` is clear, the beat that holds the
+end of the superframe is closed with zeros after it, the rest of a partly used
+payload beat is dropped, and the side stops. If ``tx_hold`` is high instead,
+the framer stops there and keeps its position in the beat, and the gearbox
+keeps the partial beat. ``tx_held`` rises once every piece has left the
+encoder and the gearbox. After the broadcast and the fall of ``tx_hold`` the
+framer starts the new profile's superframe at the kept position, so the line
+stays contiguous. If ``tx_enable`` was cleared while the side was held, the
+partial beat is closed with zeros, the rest of a partly used payload beat is
+dropped and the side stops. A stopped side starts again at bit 0 of a new
+beat.
+
+Throughput
+----------
+
+The table gives the fraction of cycles with ``m_axis_txc_tvalid`` high over
+4,000 cycles, with payload offered every cycle and the line always ready, as
+measured by ``make test-tx``. The requirement is the interface specification's
+(line busy every cycle for every profile).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Z
+     - mb
+     - nb
+     - Line busy
+     - Requirement
+   * - Full size
+     - 17
+     - 16
+     - 64
+     - 100 %
+     - 100 %
+   * - Full size
+     - 64
+     - 6
+     - 30
+     - 100 %
+     - 100 %
+   * - Full size
+     - 100
+     - 5
+     - 24
+     - 100 %
+     - 100 %
+   * - Full size
+     - 256
+     - 4
+     - 12
+     - 100 %
+     - 100 %
+   * - Full size
+     - 32
+     - 8
+     - 20
+     - 100 %
+     - 100 %
+   * - Full size
+     - 32
+     - 4
+     - 12
+     - 100 %
+     - 100 %
+   * - Full size
+     - 32
+     - 4
+     - 13
+     - 100 %
+     - 100 %
+   * - Full size
+     - 20
+     - 8
+     - 24
+     - 100 %
+     - 100 %
+   * - Full size
+     - 48
+     - 4
+     - 9
+     - 100 %
+     - 100 %
+   * - Full size
+     - 17
+     - 8
+     - 32
+     - 89.48 %
+     - 100 %, missed
+   * - Full size
+     - 16
+     - 4
+     - 8
+     - 50.00 %
+     - 100 %, missed
+   * - Layout
+     - 17
+     - 16
+     - 64
+     - 100 %
+     - 100 %
+   * - Layout
+     - 64
+     - 6
+     - 30
+     - 100 %
+     - 100 %
+   * - Layout
+     - 36
+     - 8
+     - 24
+     - 100 %
+     - 100 %
+
+The default code measures 100 % in the same way, and so does every one of 24
+random profiles with Z from 32 to Z_MAX (``random_rates``, lowest value
+reported).
+
+Known limitations
+-----------------
+
+* Two kinds of small profile below Z = 32 miss line rate. Two runs share a
+  piece only when the second starts late enough in the beat, and a piece with
+  a parity tail and head takes two cycles (89.48 % at Z = 17, ``mb`` = 8,
+  ``nb`` = 32). A codeword shorter than one beat gives at most one codeword
+  per cycle (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). None of the profiles
+  measured with Z of 32 and above missed line rate.
+* The stages have not been through synthesis. The control in E0 and in the
+  gearbox's first stage (an add, a compare and a one-hot select in one cycle)
+  and the framer's piece planning are the likely long paths. The E3 input
+  register holds every rotated block (16,384 flops at full size), which could
+  be dropped if rotation and accumulation fit in one cycle.
+* ``tx_held`` and ``tx_idle`` wait for the last line beat to leave the output
+  register, so a stalled line delays a switch.
+
+Testbench
+---------
+
+``make test-tx`` builds the unit twice, in the layout configuration (Z_MAX 64)
+and at full size, with assertions on and random initial state, and runs the
+cases below against the reference model. Every superframe on the line must
+equal ``tx_superframe`` of the model for its profile, alignment word and
+payload bits, and every codeword must pass ``syndrome_ok``. The superframe
+start marks, the zero padding after a stop and the absence of any extra line
+bits are checked as well. Each wait has a watchdog.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it does
+   * - ``default_code``
+     - Line rate and superframes of the default code (full size only)
+   * - ``z17_shift16_rate``
+     - Z = 17 with shifts of 16, column weight up to 8, line rate
+   * - ``z64_rate``, ``z100_rate``, ``z256_rate``, ``z36_rate``
+     - Line rate at these sizes, bit-exact
+   * - ``z32_*_rate``, ``z20_mb8_rate``, ``z48_k240_rate``
+     - Line rate of small profiles whose beats hold two runs or parity of two
+       codewords
+   * - ``z17_mb8_rate``, ``z16_n128_rate``
+     - Line rate of the small profiles listed under the known limitations
+   * - ``aw_len_32``, ``aw_len_128``
+     - Shortest and longest alignment word, random backpressure
+   * - ``row_weight_32``
+     - A base row of weight 32
+   * - ``sizes``
+     - Ten sizes across the half-lane and full-lane limits, backpressure
+   * - ``switch``
+     - Two profile switches under traffic and backpressure
+   * - ``disable``
+     - A stop cancelled before the boundary, a stop in mid-superframe and a
+       restart
+   * - ``reset``
+     - Reset in mid-traffic, then loading and starting at the earliest cycles
+       with payload offered from the first cycle
+   * - ``random_sizes``
+     - 48 random valid profiles over the build's whole size range, two
+       superframes each, random alignment word length and backpressure
+   * - ``random_rates``
+     - Line rate of 24 random profiles with Z of 32 and above, lowest value
+       reported as a target
+   * - ``random_events_a`` to ``_c``
+     - Three seeds of 100 random runs, switches, stops, cancelled stops,
+       stops while held and alignment word changes, under random backpressure

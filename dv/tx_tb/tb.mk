@@ -1,0 +1,25 @@
+# Transmit unit testbench, run in the layout and the full-size configuration
+
+TX_TB_DIR := dv/tx_tb
+TX_TB_BUILD := build/tx
+TX_TB_TOP := czf_tx_harness
+TX_TB_RTL := rtl/czf_pkg.sv rtl/common/czf_fifo.sv -f rtl/tx.f $(TX_TB_DIR)/czf_tx_harness.sv
+TX_TB_SOURCES = $(wildcard $(TX_TB_DIR)/*.cc) \
+	$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc))
+TX_TB_VERILATOR_FLAGS := --cc --exe --build -j 4 --top-module $(TX_TB_TOP) \
+	--assert --x-assign unique --x-initial unique -Wno-fatal \
+	-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath $(TX_TB_DIR))"
+TX_TB_RUN_FLAGS := +verilator+rand+reset+2
+
+.PHONY: test-tx
+test-tx:
+	@mkdir -p $(TX_TB_BUILD)/layout $(TX_TB_BUILD)/full
+	verilator $(TX_TB_VERILATOR_FLAGS) +define+CZF_LAYOUT -CFLAGS -DTX_TB_LAYOUT \
+		-Mdir $(TX_TB_BUILD)/layout -o Vtx_tb \
+		$(TX_TB_RTL) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/layout/build.log 2>&1 \
+		|| (tail -n 40 $(TX_TB_BUILD)/layout/build.log; exit 1)
+	verilator $(TX_TB_VERILATOR_FLAGS) -Mdir $(TX_TB_BUILD)/full -o Vtx_tb \
+		$(TX_TB_RTL) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/full/build.log 2>&1 \
+		|| (tail -n 40 $(TX_TB_BUILD)/full/build.log; exit 1)
+	$(TX_TB_BUILD)/layout/Vtx_tb $(TX_TB_RUN_FLAGS)
+	$(TX_TB_BUILD)/full/Vtx_tb $(TX_TB_RUN_FLAGS)

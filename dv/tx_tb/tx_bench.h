@@ -1,0 +1,117 @@
+// Transmit unit bench
+
+#ifndef TX_BENCH_H
+#define TX_BENCH_H
+
+#include <cstdint>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vczf_tx_harness.h"
+#include "czf_model.h"
+#include "verilated.h"
+
+namespace txtb {
+
+constexpr int kLineW = 256;
+
+// Seeds are named, and the name is hashed into the generator seed
+uint64_t named_seed(const std::string& name);
+
+// Small valid profiles with the dual-diagonal parity part
+struct ProfileShape {
+  int z = 64;
+  int mb = 4;
+  int nb = 16;
+  int max_col_weight = 4;  // systematic columns
+  bool full_row = false;   // base row 0 gets weight 32
+  bool max_shift = false;  // a = Z-1 and one systematic shift of Z-1
+};
+czf::Profile make_profile(const ProfileShape& shape, czf::Rng& rng);
+
+czf::FramerSettings framer_settings(int aw_len, czf::Rng& rng);
+
+// Run of superframes with one profile, ended by a stop or a switch
+struct Segment {
+  czf::Profile profile;
+  czf::FramerSettings framer;
+  long superframes = 0;
+  bool stop_after = false;
+};
+
+struct Mark {
+  long beat = 0;
+  int offset = 0;
+};
+
+class Bench {
+ public:
+  Bench(VerilatedContext* context, const std::string& seed_name);
+  ~Bench();
+
+  double offer_rate = 1.0;  // chance a new payload beat is offered
+  double ready_rate = 1.0;  // chance the line is ready
+
+  // Clocking
+  void step();
+  void reset(int cycles);
+  bool wait_for(bool (*done)(Vczf_tx_harness*), long limit, const char* what);
+
+  // Side control, tracking the segments that the line must hold
+  bool load_profile(const czf::Profile& profile, bool disable_while_held = false);
+  void set_framer(const czf::FramerSettings& framer);
+  void enable();
+  bool running() const { return running_; }
+  const czf::FramerSettings& framer() const { return framer_; }
+  bool stop(long limit);
+  void disable_pulse(int cycles);
+  bool run_superframes(long count, long limit);
+
+  // Line rate over a window of cycles while the side runs
+  double measure_rate(long cycles);
+
+  // Compare the collected line against the model
+  bool check(std::string* why);
+
+  void forget_traffic();
+  long cycle() const { return cycle_; }
+  long marks_seen() const { return static_cast<long>(marks_.size()); }
+  Vczf_tx_harness* dut() { return dut_.get(); }
+  bool failed() const { return !error_.empty(); }
+  const std::string& error() const { return error_; }
+  void fail(const std::string& why);
+
+ private:
+  std::unique_ptr<Vczf_tx_harness> dut_;
+  czf::Rng rng_;
+  long cycle_ = 0;
+  int errors_at_start_ = 0;
+
+  // Payload source
+  bool txp_valid_ = false;
+  std::vector<uint32_t> txp_beat_;
+  czf::Bits payload_;
+
+  // Line sink
+  czf::Bits line_;
+  std::vector<Mark> marks_;
+  long txc_beats_ = 0;
+  long valid_cycles_ = 0;
+
+  // Expected structure
+  czf::Profile profile_;
+  czf::FramerSettings framer_;
+  bool running_ = false;
+  long open_marks_ = 0;
+  std::vector<Segment> segments_;
+
+  std::string error_;
+
+  void open_segment();
+  void close_segment(bool stop_after);
+};
+
+}  // namespace txtb
+
+#endif

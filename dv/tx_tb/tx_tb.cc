@@ -1,0 +1,480 @@
+// Transmit unit test cases
+
+#include <algorithm>
+#include <cstdio>
+#include <functional>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "tx_bench.h"
+
+using txtb::Bench;
+using txtb::ProfileShape;
+
+namespace {
+
+constexpr long kWatchdog = 400000;
+constexpr long kRateWindow = 4000;
+
+VerilatedContext* g_context = nullptr;
+std::string g_suite = "tx";
+
+struct Result {
+  bool pass = true;
+  std::string detail;
+};
+
+// Common start: reset, load the profile with the side stopped, set the framer
+std::unique_ptr<Bench> start_bench(const std::string& seed, const czf::Profile& profile,
+                                   const czf::FramerSettings& framer) {
+  auto bench = std::make_unique<Bench>(g_context, seed);
+  bench->reset(4);
+  bench->set_framer(framer);
+  bench->load_profile(profile);
+  return bench;
+}
+
+bool valid_or_fail(const czf::Profile& profile, Result* result) {
+  int status = czf::validate(profile);
+  if (status != czf::kValid) {
+    result->pass = false;
+    result->detail = "test profile rejected by the model validator, status " + std::to_string(status);
+    return false;
+  }
+  return true;
+}
+
+Result finish(Bench& bench, Result result) {
+  if (result.pass && bench.failed()) {
+    result.pass = false;
+    result.detail = bench.error();
+  }
+  if (result.pass) {
+    std::string why;
+    if (!bench.check(&why)) {
+      result.pass = false;
+      result.detail = why;
+    }
+  }
+  return result;
+}
+
+// Plain run of a few superframes, then a stop
+Result run_profile(const std::string& seed, const czf::Profile& profile, const czf::FramerSettings& framer,
+                   long superframes, double offer, double ready) {
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench(seed, profile, framer);
+  bench->offer_rate = offer;
+  bench->ready_rate = ready;
+  bench->enable();
+  bench->run_superframes(superframes, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Fraction of cycles with the line busy, after two superframes of warm-up
+double measure_line_rate(Bench& bench) {
+  bench.enable();
+  bench.run_superframes(2, kWatchdog);
+  double rate = bench.measure_rate(kRateWindow);
+  bench.run_superframes(1, kWatchdog);
+  bench.stop(kWatchdog);
+  return rate;
+}
+
+void print_target(const std::string& name, double rate) {
+  std::printf("TARGET %s: measured %.2f %% (requirement 100 %%) %s\n", name.c_str(), 100.0 * rate,
+              rate >= 1.0 ? "PASS" : "MISS");
+}
+
+// Line busy every cycle while payload is offered and the line is ready
+Result rate_case(const std::string& name, const std::string& seed, const czf::Profile& profile) {
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  czf::Rng rng(txtb::named_seed(seed + "_framer"));
+  auto bench = start_bench(seed, profile, txtb::framer_settings(std::min(64, profile.k() / 2), rng));
+  print_target(name, measure_line_rate(*bench));
+  return finish(*bench, result);
+}
+
+Result case_default_code() {
+  Result result;
+  czf::Profile profile;
+  try {
+    profile = czf::default_profile();
+  } catch (const std::exception& error) {
+    result.pass = false;
+    result.detail = std::string("default code unavailable: ") + error.what();
+    return result;
+  }
+  auto bench = start_bench("seed_tx_default_code", profile, czf::default_framer_settings());
+  print_target(g_suite + "_line_rate_default_code", measure_line_rate(*bench));
+  return finish(*bench, result);
+}
+
+Result case_z17_shift16() {
+  czf::Rng rng(txtb::named_seed("seed_tx_z17_profile"));
+  ProfileShape shape;
+  shape.z = 17;
+  shape.mb = 16;
+  shape.nb = 64;
+  shape.max_col_weight = 8;
+  shape.max_shift = true;
+  return rate_case(g_suite + "_line_rate_z17", "seed_tx_z17", txtb::make_profile(shape, rng));
+}
+
+Result case_rate(int z, int mb, int nb, const std::string& suffix = "") {
+  std::string tag = "z" + std::to_string(z) + suffix;
+  czf::Rng rng(txtb::named_seed("seed_tx_rate_profile_" + tag));
+  ProfileShape shape;
+  shape.z = z;
+  shape.mb = mb;
+  shape.nb = nb;
+  shape.max_col_weight = 8;
+  return rate_case(g_suite + "_line_rate_" + tag, "seed_tx_rate_" + tag, txtb::make_profile(shape, rng));
+}
+
+Result case_aw_len(int aw_len) {
+  std::string tag = "aw" + std::to_string(aw_len);
+  czf::Rng rng(txtb::named_seed("seed_tx_profile_" + tag));
+  ProfileShape shape;
+  shape.z = 48;
+  shape.mb = 5;
+  shape.nb = 21;
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  return run_profile("seed_tx_" + tag, profile, txtb::framer_settings(aw_len, rng), 4, 0.8, 0.7);
+}
+
+Result case_row_weight_32() {
+  czf::Rng rng(txtb::named_seed("seed_tx_profile_row32"));
+  ProfileShape shape;
+  shape.z = 40;
+  shape.mb = 4;
+  shape.nb = 40;
+  shape.full_row = true;
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (profile.weight[0] != 32) {
+    result.pass = false;
+    result.detail = "test profile has no row of weight 32";
+    return result;
+  }
+  return run_profile("seed_tx_row32", profile, txtb::framer_settings(96, rng), 3, 1.0, 0.8);
+}
+
+struct Size {
+  int z, mb, nb;
+};
+
+// Every Z class: smallest, split limits, full-width limits
+const std::vector<Size> kSizesFull = {{16, 4, 8},   {16, 16, 64}, {31, 6, 14},  {32, 4, 9},  {33, 5, 12},
+                                      {127, 4, 10}, {128, 7, 15}, {129, 4, 9},  {200, 6, 13}, {255, 4, 8}};
+const std::vector<Size> kSizesLayout = {{16, 4, 8},  {16, 16, 64}, {31, 6, 14}, {32, 4, 9}, {33, 5, 12},
+                                        {34, 8, 20}, {36, 4, 9},   {47, 5, 11}, {63, 4, 8}, {64, 7, 15}};
+
+const std::vector<ProfileShape> kEventShapesLayout = {
+    {64, 6, 30, 4, false, false}, {48, 5, 21, 8, false, false}, {17, 16, 64, 4, false, true}, {40, 4, 40, 3, true, false}};
+const std::vector<ProfileShape> kEventShapesFull = {
+    {64, 6, 30, 4, false, false},  {48, 5, 21, 8, false, false}, {17, 16, 64, 4, false, true},
+    {100, 5, 24, 6, false, false}, {256, 4, 12, 4, false, false}};
+
+Result case_sizes(const std::vector<Size>& sizes) {
+  Result result;
+  for (const Size& size : sizes) {
+    std::string tag = "z" + std::to_string(size.z) + "_mb" + std::to_string(size.mb);
+    czf::Rng rng(txtb::named_seed("seed_tx_sizes_profile_" + tag));
+    ProfileShape shape;
+    shape.z = size.z;
+    shape.mb = size.mb;
+    shape.nb = size.nb;
+    shape.max_col_weight = 8;
+    czf::Profile profile = txtb::make_profile(shape, rng);
+    Result one = run_profile("seed_tx_sizes_" + tag, profile, txtb::framer_settings(32 + size.z % 97, rng), 3,
+                             0.9, 0.75);
+    std::printf("tx:   size %s: %s\n", tag.c_str(), one.pass ? "ok" : one.detail.c_str());
+    if (!one.pass && result.pass) result = {false, tag + ": " + one.detail};
+  }
+  return result;
+}
+
+// Switch profiles twice under traffic, with backpressure
+Result case_switch(int second_z) {
+  czf::Rng rng(txtb::named_seed("seed_tx_switch_profiles"));
+  ProfileShape first{64, 6, 30, 4, false, false};
+  ProfileShape second{second_z, 5, 24, 4, false, false};
+  ProfileShape third{17, 16, 64, 4, false, true};
+  czf::Profile profiles[] = {txtb::make_profile(first, rng), txtb::make_profile(second, rng),
+                             txtb::make_profile(third, rng)};
+  Result result;
+  for (const auto& profile : profiles) {
+    if (!valid_or_fail(profile, &result)) return result;
+  }
+  auto bench = start_bench("seed_tx_switch", profiles[0], txtb::framer_settings(80, rng));
+  bench->offer_rate = 0.95;
+  bench->ready_rate = 0.85;
+  bench->enable();
+  bench->run_superframes(2, kWatchdog);
+  bench->load_profile(profiles[1]);
+  bench->run_superframes(2, kWatchdog);
+  bench->load_profile(profiles[2]);
+  bench->run_superframes(2, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Cancel a stop, then stop in mid-superframe and start again
+Result case_disable() {
+  czf::Rng rng(txtb::named_seed("seed_tx_disable_profile"));
+  ProfileShape shape{64, 6, 30, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench("seed_tx_disable", profile, txtb::framer_settings(64, rng));
+  bench->offer_rate = 0.9;
+  bench->ready_rate = 0.8;
+  bench->enable();
+  bench->run_superframes(1, kWatchdog);
+  for (int i = 0; i < 3; i++) bench->step();
+  bench->disable_pulse(4);
+  bench->run_superframes(1, kWatchdog);
+  for (int i = 0; i < 7; i++) bench->step();
+  bench->stop(kWatchdog);
+  for (int i = 0; i < 20; i++) bench->step();
+  bench->enable();
+  bench->run_superframes(2, kWatchdog);
+  for (int i = 0; i < 11; i++) bench->step();
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Reset in mid-traffic, then load and start at the earliest cycles
+Result case_reset(int z) {
+  czf::Rng rng(txtb::named_seed("seed_tx_reset_profile"));
+  ProfileShape shape{z, 5, 24, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench("seed_tx_reset", profile, txtb::framer_settings(64, rng));
+  bench->enable();
+  bench->run_superframes(1, kWatchdog);
+  for (int i = 0; i < 13; i++) bench->step();
+  bench->reset(3);
+  bench->forget_traffic();
+  if (bench->dut()->tx_held) bench->fail("tx_held high in the first cycle after reset");
+
+  // The payload stays offered and the side is enabled as soon as the table is loaded
+  bench->dut()->tx_enable = 1;
+  bench->load_profile(profile);
+  bench->dut()->tx_enable = 0;
+  bench->enable();
+  bench->run_superframes(2, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Random mix of runs, switches, stops and cancelled stops under backpressure
+Result case_random_events(const std::string& seed, const std::vector<ProfileShape>& shapes, int events) {
+  czf::Rng rng(txtb::named_seed(seed));
+  std::vector<czf::Profile> profiles;
+  Result result;
+  for (const auto& shape : shapes) {
+    profiles.push_back(txtb::make_profile(shape, rng));
+    if (!valid_or_fail(profiles.back(), &result)) return result;
+  }
+  auto pick = [&rng](int n) { return static_cast<int>(rng.next() % static_cast<uint64_t>(n)); };
+  auto bench = start_bench(seed, profiles[0], txtb::framer_settings(64, rng));
+  bench->enable();
+  for (int event = 0; event < events && !bench->failed(); event++) {
+    bench->offer_rate = 0.6 + 0.1 * pick(5);
+    bench->ready_rate = 0.6 + 0.1 * pick(5);
+    int action = pick(7);
+    const czf::Profile& next = profiles[pick(static_cast<int>(profiles.size()))];
+    if (!bench->running()) {
+      if (action == 0) bench->load_profile(next);
+      if (action == 1) bench->set_framer(txtb::framer_settings(32 + pick(97), rng));
+      bench->enable();
+      continue;
+    }
+    switch (action) {
+      case 0:
+        bench->run_superframes(1 + pick(2), kWatchdog);
+        break;
+      case 1:
+        bench->load_profile(next);
+        break;
+      case 2:
+        bench->load_profile(next, true);
+        break;
+      case 3:
+        for (int i = pick(40); i > 0; i--) bench->step();
+        bench->stop(kWatchdog);
+        break;
+      case 4:
+        bench->run_superframes(1, kWatchdog);
+        bench->disable_pulse(1 + pick(4));
+        break;
+      case 5:
+        bench->dut()->tx_enable = 0;
+        bench->load_profile(next);
+        break;
+      default:
+        for (int i = pick(300); i > 0; i--) bench->step();
+        break;
+    }
+  }
+  if (bench->running()) bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Random valid profiles over the whole size range, a few superframes each
+Result case_random_sizes(int z_max, int count) {
+  czf::Rng rng(txtb::named_seed("seed_tx_random_sizes"));
+  auto pick = [&rng](int lo, int hi) { return lo + static_cast<int>(rng.next() % static_cast<uint64_t>(hi - lo + 1)); };
+  Result result;
+  for (int n = 0; n < count && result.pass; n++) {
+    ProfileShape shape;
+    shape.z = pick(16, z_max);
+    shape.mb = pick(4, 16);
+    shape.nb = pick(2 * shape.mb, 64);
+    shape.max_col_weight = pick(1, 8);
+    shape.max_shift = pick(0, 1) == 1;
+    czf::Profile profile;
+    try {
+      profile = txtb::make_profile(shape, rng);
+    } catch (const std::runtime_error&) {
+      // Narrow rows cannot hold heavy columns, so fall back to weight one
+      shape.max_col_weight = 1;
+      profile = txtb::make_profile(shape, rng);
+    }
+    int aw_len = std::min(pick(32, 128), profile.k() - 1);
+    std::string tag = "z" + std::to_string(shape.z) + "_mb" + std::to_string(shape.mb) + "_nb" +
+                      std::to_string(shape.nb);
+    Result one = run_profile("seed_tx_random_sizes_" + tag, profile, txtb::framer_settings(aw_len, rng), 2,
+                             0.5 + 0.1 * pick(0, 5), 0.5 + 0.1 * pick(0, 5));
+    if (!one.pass) result = {false, tag + ": " + one.detail};
+  }
+  return result;
+}
+
+// Line rate of random profiles with Z of 32 and above, reported as the lowest
+Result case_random_rates(int z_max, int count) {
+  czf::Rng rng(txtb::named_seed("seed_tx_random_rates"));
+  auto pick = [&rng](int lo, int hi) { return lo + static_cast<int>(rng.next() % static_cast<uint64_t>(hi - lo + 1)); };
+  Result result;
+  double lowest = 1.0;
+  std::string worst;
+  for (int n = 0; n < count && result.pass; n++) {
+    ProfileShape shape;
+    shape.z = pick(32, z_max);
+    shape.mb = pick(4, 16);
+    shape.nb = pick(2 * shape.mb, 64);
+    shape.max_col_weight = 1;
+    czf::Profile profile = txtb::make_profile(shape, rng);
+    std::string tag = "z" + std::to_string(shape.z) + "_mb" + std::to_string(shape.mb) + "_nb" +
+                      std::to_string(shape.nb);
+    if (!valid_or_fail(profile, &result)) return result;
+    auto bench = start_bench("seed_tx_random_rates_" + tag, profile,
+                             txtb::framer_settings(std::min(pick(32, 128), profile.k() - 1), rng));
+    double rate = measure_line_rate(*bench);
+    if (rate < lowest) {
+      lowest = rate;
+      worst = tag;
+    }
+    Result one = finish(*bench, Result());
+    if (!one.pass) result = {false, tag + ": " + one.detail};
+  }
+  print_target(g_suite + "_line_rate_random_z32_up", lowest);
+  if (!worst.empty()) std::printf("%s:   lowest rate at %s\n", g_suite.c_str(), worst.c_str());
+  return result;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  auto context = std::make_unique<VerilatedContext>();
+  context->commandArgs(argc, argv);
+  context->fatalOnError(false);
+  context->errorLimit(1000000);
+  g_context = context.get();
+
+  // The layout build carries Z up to 64 only, so it runs its own size set
+#ifdef TX_TB_LAYOUT
+  const bool layout = true;
+  const int z_max = 64;
+#else
+  const bool layout = false;
+  const int z_max = 256;
+#endif
+  g_suite = layout ? "tx_layout" : "tx";
+  const std::string& suite = g_suite;
+  std::printf("%s: Z_MAX %d\n", suite.c_str(), z_max);
+
+  std::vector<std::pair<std::string, std::function<Result()>>> cases;
+  if (!layout) {
+    cases = {
+        {"default_code", case_default_code},
+        {"z17_shift16_rate", case_z17_shift16},
+        {"z64_rate", [] { return case_rate(64, 6, 30); }},
+        {"z100_rate", [] { return case_rate(100, 5, 24); }},
+        {"z256_rate", [] { return case_rate(256, 4, 12); }},
+        {"z32_mb8_rate", [] { return case_rate(32, 8, 20, "_mb8"); }},
+        {"z32_mb4_rate", [] { return case_rate(32, 4, 12, "_mb4"); }},
+        {"z32_mb4_nb13_rate", [] { return case_rate(32, 4, 13, "_mb4_nb13"); }},
+        {"z48_k240_rate", [] { return case_rate(48, 4, 9, "_k240"); }},
+        {"z20_mb8_rate", [] { return case_rate(20, 8, 24, "_mb8"); }},
+        {"z17_mb8_rate", [] { return case_rate(17, 8, 32, "_mb8"); }},
+        {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},
+        {"aw_len_32", [] { return case_aw_len(32); }},
+        {"aw_len_128", [] { return case_aw_len(128); }},
+        {"row_weight_32", case_row_weight_32},
+        {"sizes", [] { return case_sizes(kSizesFull); }},
+        {"switch", [] { return case_switch(100); }},
+        {"disable", case_disable},
+        {"reset", [] { return case_reset(100); }},
+        {"random_sizes", [] { return case_random_sizes(256, 48); }},
+        {"random_rates", [] { return case_random_rates(256, 24); }},
+        {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesFull, 100); }},
+        {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesFull, 100); }},
+        {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesFull, 100); }},
+    };
+  } else {
+    cases = {
+        {"z17_shift16_rate", case_z17_shift16},
+        {"z64_rate", [] { return case_rate(64, 6, 30); }},
+        {"z36_rate", [] { return case_rate(36, 8, 24); }},
+        {"aw_len_32", [] { return case_aw_len(32); }},
+        {"aw_len_128", [] { return case_aw_len(128); }},
+        {"row_weight_32", case_row_weight_32},
+        {"sizes", [] { return case_sizes(kSizesLayout); }},
+        {"switch", [] { return case_switch(48); }},
+        {"disable", case_disable},
+        {"reset", [] { return case_reset(50); }},
+        {"random_sizes", [] { return case_random_sizes(64, 48); }},
+        {"random_rates", [] { return case_random_rates(64, 24); }},
+        {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesLayout, 100); }},
+        {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesLayout, 100); }},
+        {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesLayout, 100); }},
+    };
+  }
+
+  int passed = 0;
+  int failed = 0;
+  for (const auto& [name, run] : cases) {
+    context->errorCount(0);
+    Result result;
+    try {
+      result = run();
+    } catch (const std::exception& error) {
+      result = {false, std::string("exception: ") + error.what()};
+    }
+    if (result.pass && context->errorCount() > 0) result = {false, "RTL assertion failed"};
+    std::printf("%s: %-18s %s%s%s\n", suite.c_str(), name.c_str(), result.pass ? "PASS" : "FAIL",
+                result.pass ? "" : ": ", result.detail.c_str());
+    std::fflush(stdout);
+    (result.pass ? passed : failed)++;
+  }
+  std::printf("%s: %d passed, %d failed\n", suite.c_str(), passed, failed);
+  return failed == 0 ? 0 : 1;
+}

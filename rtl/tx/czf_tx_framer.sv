@@ -1,0 +1,597 @@
+// Transmit framer
+
+module czf_tx_framer
+  import czf_pkg::*;
+  import czf_tx_pkg::*;
+#(
+    parameter czf_cfg_t CFG = CZF_CFG,
+    parameter type ctrl_t = czf_ctrl_t,
+    parameter type hdr_t = czf_code_hdr_t,
+    parameter type slot_t = czf_tx_slot_t
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input ctrl_t ctrl,
+    input hdr_t  hdr,
+    input logic  hold,
+
+    output logic seq_idle,
+    output logic seq_held,
+    output logic busy,
+
+    input  logic                  s_axis_txp_tvalid,
+    output logic                  s_axis_txp_tready,
+    input  logic [CFG.LINE_W-1:0] s_axis_txp_tdata,
+
+    output logic  slot_valid,
+    input  logic  slot_ready,
+    output slot_t slot
+);
+
+  localparam int unsigned LINE_W = CFG.LINE_W;
+  localparam int unsigned WIN_W = 2 * LINE_W;
+  localparam int unsigned PAY_EXT_W = WIN_W + LINE_W;
+  localparam int unsigned AMT_W = $clog2(PAY_EXT_W);
+  localparam int unsigned CW_LAST = CW_PER_SF - 1;
+
+  typedef logic [LINE_W-1:0] beat_t;
+  typedef logic [SPAN_W-1:0] span_t;
+  typedef logic [POS_W-1:0] pos_t;
+
+  typedef enum logic [2:0] {
+    SEQ_IDLE,
+    SEQ_SYS,
+    SEQ_PAR,
+    SEQ_TAIL,
+    SEQ_HELD,
+    SEQ_FLUSH
+  } seq_e;
+
+  typedef struct packed {
+    pos_t hi;
+    pos_t sys_lo;
+    pos_t sys_hi;
+    pos_t suf_hi;
+    pos_t run2_lo;
+    pos_t sf_offset;
+    logic has_run2;
+    logic has_sys;
+    logic sys_first;
+    logic sys_last;
+    logic has_pre;
+    logic has_suf;
+    logic beat_end;
+    logic sf_start;
+    pos_t aw_lo;
+    logic [AW_LEN_W-1:0] aw_cnt;
+    logic [AW_LEN_W-1:0] aw_base;
+    pos_t pay_lo;
+    pos_t pay_first;
+    pos_t run2_pay_lo;
+    pos_t pay_cnt;
+    logic stop;
+  } plan_t;
+
+  function automatic beat_t range_mask(input pos_t lo, input pos_t hi);
+    beat_t ones;
+    ones = '1;
+    return (ones << lo) & ~(ones << hi);
+  endfunction
+
+  // Code lengths of the active profile
+  span_t k_len;
+  span_t n_len;
+  span_t join_min;
+
+  // Two runs may share a piece only when the second run, with the next beat,
+  // has at most one whole block per lane (half lane below Z_MAX/2). That holds
+  // when it starts at 2*LINE_W + 1 - (UNITS + 1)*Z or later.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k_len <= '0;
+      n_len <= '0;
+      join_min <= '0;
+    end else begin
+      join_min <= span_t'(2 * LINE_W + 1) - span_t'(32'(hdr.z) <= CFG.Z_MAX / 2 ?
+          2 * CFG.LANES + 1 : CFG.LANES + 1) * span_t'(hdr.z);
+      k_len <= span_t'(hdr.kb) * span_t'(hdr.z);
+      n_len <= span_t'(hdr.nb) * span_t'(hdr.z);
+    end
+  end
+
+  // Sequencer state
+  seq_e mode_q;
+  seq_e mode_d;
+  logic [CW_INDEX_W-1:0] cw_q;
+  logic [CW_INDEX_W-1:0] cw_d;
+  pos_t start_q;
+  pos_t start_d;
+  span_t sys_end_q;
+  span_t sys_end_d;
+  span_t par_end_q;
+  span_t par_end_d;
+  logic prefix_q;
+  logic prefix_d;
+  logic first_q;
+  logic first_d;
+  logic tail_flush_q;
+  logic tail_flush_d;
+  logic [AW_LEN_W-1:0] aw_left_q;
+  logic [AW_LEN_W-1:0] aw_left_d;
+
+  plan_t plan_d;
+  plan_t plan_q;
+  logic plan_emit;
+  logic plan_v;
+  logic plan_take;
+  logic seq_step;
+
+  logic cw_done;
+  logic same_beat;
+  pos_t next_start;
+  pos_t sys_len;
+  pos_t run2_len;
+  logic join_here;
+  logic [AW_LEN_W-1:0] aw_next;
+  logic [AW_LEN_W-1:0] aw_run2;
+
+  // Plan the next piece of the line
+  always_comb begin
+    mode_d = mode_q;
+    cw_d = cw_q;
+    start_d = start_q;
+    sys_end_d = sys_end_q;
+    par_end_d = par_end_q;
+    prefix_d = prefix_q;
+    first_d = first_q;
+    tail_flush_d = tail_flush_q;
+    aw_left_d = aw_left_q;
+    plan_d = '0;
+    plan_emit = 1'b0;
+    cw_done = 1'b0;
+    same_beat = 1'b0;
+    next_start = '0;
+    sys_len = '0;
+    run2_len = '0;
+    join_here = 1'b0;
+    aw_next = '0;
+    aw_run2 = '0;
+
+    unique case (mode_q)
+      SEQ_IDLE: begin
+        if (ctrl.tx_enable && !hold) begin
+          mode_d = SEQ_SYS;
+          cw_d = '0;
+          start_d = '0;
+          sys_end_d = k_len;
+          par_end_d = n_len;
+          prefix_d = 1'b0;
+          first_d = 1'b1;
+          aw_left_d = ctrl.aw_len;
+        end
+      end
+
+      SEQ_SYS: begin
+        plan_emit = 1'b1;
+        plan_d.has_sys = 1'b1;
+        plan_d.sys_lo = start_q;
+        plan_d.has_pre = prefix_q;
+        plan_d.sys_first = first_q;
+        plan_d.sf_start = first_q && (cw_q == '0);
+        if (sys_end_q > span_t'(LINE_W)) begin
+          plan_d.sys_hi = pos_t'(LINE_W);
+          plan_d.hi = pos_t'(LINE_W);
+          plan_d.beat_end = 1'b1;
+          start_d = '0;
+          sys_end_d = sys_end_q - span_t'(LINE_W);
+          par_end_d = par_end_q - span_t'(LINE_W);
+          prefix_d = 1'b0;
+          first_d = 1'b0;
+        end else begin
+          plan_d.sys_hi   = pos_t'(sys_end_q);
+          plan_d.sys_last = 1'b1;
+          plan_d.has_suf  = 1'b1;
+          if (par_end_q < span_t'(LINE_W)) begin
+            plan_d.hi = pos_t'(par_end_q);
+            same_beat = 1'b1;
+            next_start = pos_t'(par_end_q);
+            cw_done = 1'b1;
+          end else begin
+            plan_d.hi = pos_t'(LINE_W);
+            plan_d.beat_end = 1'b1;
+            if (par_end_q < span_t'(2 * LINE_W)) begin
+              next_start = pos_t'(par_end_q - span_t'(LINE_W));
+              cw_done = 1'b1;
+            end else begin
+              mode_d = SEQ_PAR;
+              par_end_d = par_end_q - span_t'(LINE_W);
+            end
+          end
+        end
+
+        // Split the systematic run into alignment word and payload
+        sys_len = plan_d.sys_hi - start_q;
+        plan_d.aw_cnt = (pos_t'(aw_left_q) < sys_len) ? aw_left_q : AW_LEN_W'(sys_len);
+        plan_d.aw_lo = start_q;
+        plan_d.aw_base = ctrl.aw_len - aw_left_q;
+        plan_d.pay_lo = start_q + pos_t'(plan_d.aw_cnt);
+        plan_d.pay_cnt = sys_len - pos_t'(plan_d.aw_cnt);
+        plan_d.pay_first = plan_d.pay_cnt;
+        aw_left_d = aw_left_q - plan_d.aw_cnt;
+      end
+
+      SEQ_PAR: begin
+        plan_emit = 1'b1;
+        plan_d.hi = pos_t'(LINE_W);
+        plan_d.has_pre = 1'b1;
+        plan_d.beat_end = 1'b1;
+        if (par_end_q < span_t'(2 * LINE_W)) begin
+          next_start = pos_t'(par_end_q - span_t'(LINE_W));
+          cw_done = 1'b1;
+        end else begin
+          par_end_d = par_end_q - span_t'(LINE_W);
+        end
+      end
+
+      SEQ_TAIL: begin
+        plan_emit = 1'b1;
+        plan_d.hi = start_q;
+        plan_d.has_pre = 1'b1;
+        plan_d.beat_end = tail_flush_q;
+        plan_d.stop = tail_flush_q;
+        mode_d = tail_flush_q ? SEQ_IDLE : SEQ_HELD;
+        if (tail_flush_q) start_d = '0;
+      end
+
+      // Close a held partial beat and drop a partly used payload beat
+      SEQ_FLUSH: begin
+        plan_emit = 1'b1;
+        plan_d.hi = start_q;
+        plan_d.beat_end = (start_q != '0);
+        plan_d.stop = 1'b1;
+        mode_d = SEQ_IDLE;
+        start_d = '0;
+      end
+
+      SEQ_HELD: begin
+        if (!hold) begin
+          if (ctrl.tx_enable) begin
+            mode_d = SEQ_SYS;
+            cw_d = '0;
+            sys_end_d = span_t'(start_q) + k_len;
+            par_end_d = span_t'(start_q) + n_len;
+            prefix_d = 1'b0;
+            first_d = 1'b1;
+            aw_left_d = ctrl.aw_len;
+          end else begin
+            mode_d = SEQ_FLUSH;
+          end
+        end
+      end
+
+      default: mode_d = SEQ_IDLE;
+    endcase
+
+    // Move to the next codeword, or stop at a superframe boundary
+    if (cw_done) begin
+      if (cw_q != CW_INDEX_W'(CW_LAST) || (ctrl.tx_enable && !hold)) begin
+        mode_d = SEQ_SYS;
+        cw_d = cw_q + 1'b1;
+        start_d = next_start;
+        sys_end_d = span_t'(next_start) + k_len;
+        par_end_d = span_t'(next_start) + n_len;
+        prefix_d = !same_beat && (next_start != '0);
+        first_d = 1'b1;
+        aw_left_d = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
+
+        // Start the next codeword in this piece when its run reaches the beat end
+        join_here = same_beat && !prefix_q && (span_t'(next_start) + k_len > span_t'(LINE_W)) &&
+            ($signed(span_t'(next_start)) >= $signed(join_min));
+        if (join_here) begin
+          plan_d.hi = pos_t'(LINE_W);
+          plan_d.beat_end = 1'b1;
+          plan_d.has_run2 = 1'b1;
+          plan_d.run2_lo = next_start;
+          plan_d.suf_hi = next_start;
+          start_d = '0;
+          sys_end_d = span_t'(next_start) + k_len - span_t'(LINE_W);
+          par_end_d = span_t'(next_start) + n_len - span_t'(LINE_W);
+          first_d = 1'b0;
+          run2_len = pos_t'(LINE_W) - next_start;
+          aw_next = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
+          aw_run2 = (pos_t'(aw_next) < run2_len) ? aw_next : AW_LEN_W'(run2_len);
+          aw_left_d = aw_next - aw_run2;
+          plan_d.run2_pay_lo = next_start + pos_t'(aw_run2);
+          plan_d.pay_cnt = plan_d.pay_cnt + run2_len - pos_t'(aw_run2);
+          if (cw_q == CW_INDEX_W'(CW_LAST)) begin
+            plan_d.aw_lo = next_start;
+            plan_d.aw_cnt = aw_run2;
+            plan_d.aw_base = '0;
+            plan_d.sf_start = 1'b1;
+            plan_d.sf_offset = next_start;
+          end
+        end
+      end else if (!ctrl.tx_enable) begin
+        if (same_beat || next_start == '0) begin
+          plan_d.beat_end = 1'b1;
+          plan_d.stop = 1'b1;
+          mode_d = SEQ_IDLE;
+          start_d = '0;
+        end else begin
+          mode_d = SEQ_TAIL;
+          start_d = next_start;
+          tail_flush_d = 1'b1;
+        end
+      end else begin
+        start_d = next_start;
+        if (same_beat || next_start == '0) begin
+          mode_d = SEQ_HELD;
+        end else begin
+          mode_d = SEQ_TAIL;
+          tail_flush_d = 1'b0;
+        end
+      end
+    end
+  end
+
+  assign seq_step = !plan_emit || !plan_v || plan_take;
+
+  // Parity head and superframe mark positions of a piece with one run
+  plan_t plan_out;
+
+  always_comb begin
+    plan_out = plan_d;
+    if (!plan_d.has_run2) begin
+      plan_out.suf_hi = plan_d.hi;
+      plan_out.sf_offset = plan_d.sys_lo;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mode_q <= SEQ_IDLE;
+      cw_q <= '0;
+      start_q <= '0;
+      sys_end_q <= '0;
+      par_end_q <= '0;
+      prefix_q <= 1'b0;
+      first_q <= 1'b0;
+      tail_flush_q <= 1'b0;
+      aw_left_q <= '0;
+    end else if (seq_step) begin
+      mode_q <= mode_d;
+      cw_q <= cw_d;
+      start_q <= start_d;
+      sys_end_q <= sys_end_d;
+      par_end_q <= par_end_d;
+      prefix_q <= prefix_d;
+      first_q <= first_d;
+      tail_flush_q <= tail_flush_d;
+      aw_left_q <= aw_left_d;
+    end
+  end
+
+  // Hold one planned piece
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_v <= 1'b0;
+    end else if (plan_emit && seq_step) begin
+      plan_v <= 1'b1;
+    end else if (plan_take) begin
+      plan_v <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (plan_emit && seq_step) plan_q <= plan_out;
+  end
+
+  // Payload input queue
+  logic fifo_in_valid;
+  logic fifo_in_ready;
+  logic fifo_out_valid;
+  logic fifo_out_ready;
+  beat_t fifo_out_data;
+  logic [1:0] fifo_count;
+  logic accept_en;
+
+  assign accept_en = (mode_q != SEQ_IDLE);
+  assign fifo_in_valid = s_axis_txp_tvalid && s_axis_txp_tready;
+  assign s_axis_txp_tready = fifo_in_ready && accept_en;
+
+  czf_fifo #(
+      .data_t(beat_t),
+      .DEPTH (2)
+  ) u_payload_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(fifo_in_valid),
+      .in_ready(fifo_in_ready),
+      .in_data(s_axis_txp_tdata),
+      .out_valid(fifo_out_valid),
+      .out_ready(fifo_out_ready),
+      .out_data(fifo_out_data),
+      .count(fifo_count)
+  );
+
+  // Payload window of two beats, read from bit offset win_off
+  beat_t win_q[2];
+  logic [1:0] win_v;
+  logic [POS_W-2:0] win_off;
+
+  logic need_next;
+  logic avail;
+  logic f2_v;
+  logic f1_fire;
+  logic [POS_W:0] used_end;
+  logic [1:0] drop;
+  logic [POS_W-2:0] off_d;
+  beat_t win_d[2];
+  logic [1:0] win_v_d;
+
+  assign used_end = (POS_W + 1)'(win_off) + (POS_W + 1)'(plan_q.pay_cnt);
+  assign need_next = used_end > (POS_W + 1)'(LINE_W);
+  assign avail = ((plan_q.pay_cnt == '0) || win_v[0]) && (!need_next || win_v[1]);
+  assign f1_fire = plan_v && avail && (!f2_v || slot_ready);
+  assign plan_take = f1_fire;
+
+  // Consume payload and refill the window
+  always_comb begin
+    drop = '0;
+    off_d = win_off;
+    win_d = win_q;
+    win_v_d = win_v;
+    fifo_out_ready = 1'b0;
+
+    if (f1_fire) begin
+      if (used_end >= (POS_W + 1)'(LINE_W)) begin
+        drop  = 2'd1;
+        off_d = (POS_W - 1)'(used_end - (POS_W + 1)'(LINE_W));
+      end else begin
+        off_d = (POS_W - 1)'(used_end);
+      end
+      // Discard the rest of a partly used beat when the side stops
+      if (plan_q.stop && off_d != '0) begin
+        drop  = drop + 2'd1;
+        off_d = '0;
+      end
+    end
+
+    if (drop == 2'd1) begin
+      win_d[0] = win_q[1];
+      win_v_d  = {1'b0, win_v[1]};
+    end else if (drop == 2'd2) begin
+      win_v_d = 2'b00;
+    end
+
+    if (fifo_out_valid) begin
+      if (!win_v_d[0]) begin
+        win_d[0] = fifo_out_data;
+        win_v_d[0] = 1'b1;
+        fifo_out_ready = 1'b1;
+      end else if (!win_v_d[1]) begin
+        win_d[1] = fifo_out_data;
+        win_v_d[1] = 1'b1;
+        fifo_out_ready = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      win_v   <= '0;
+      win_off <= '0;
+    end else begin
+      win_v   <= win_v_d;
+      win_off <= off_d;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    win_q <= win_d;
+  end
+
+  // Capture the window for the shift stage
+  logic [WIN_W-1:0] f2_win;
+  logic [AW_MAX-1:0] f2_aw;
+  logic [AMT_W-1:0] f2_pay_amt;
+  logic [AMT_W-1:0] f2_run2_amt;
+  logic [AMT_W-1:0] f2_aw_amt;
+  pos_t f2_pay_lo;
+  pos_t f2_run2_lo;
+  pos_t f2_run2_hi;
+  pos_t f2_aw_hi;
+  plan_t f2_plan;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      f2_v <= 1'b0;
+    end else if (f1_fire) begin
+      f2_v <= 1'b1;
+    end else if (slot_ready) begin
+      f2_v <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_fire) begin
+      f2_win <= {win_q[1], win_q[0]};
+      f2_aw <= ctrl.aw_word;
+      f2_pay_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) - AMT_W'(plan_q.pay_lo);
+      f2_run2_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) + AMT_W'(plan_q.pay_first) -
+          AMT_W'(plan_q.run2_pay_lo);
+      f2_aw_amt <= AMT_W'(LINE_W) + AMT_W'(plan_q.aw_base) - AMT_W'(plan_q.aw_lo);
+      f2_pay_lo <= plan_q.pay_lo;
+      f2_run2_lo <= plan_q.run2_pay_lo;
+      f2_run2_hi <= plan_q.has_run2 ? pos_t'(LINE_W) : plan_q.run2_pay_lo;
+      f2_aw_hi <= plan_q.aw_lo + pos_t'(plan_q.aw_cnt);
+      f2_plan <= plan_q;
+    end
+  end
+
+  // Place payload and alignment word at their line positions
+  beat_t pay_bits;
+  beat_t run2_bits;
+  beat_t aw_bits;
+
+  assign pay_bits = beat_t'({f2_win, beat_t'(0)} >> f2_pay_amt) & range_mask(
+      f2_pay_lo, f2_plan.sys_hi
+  );
+  assign run2_bits = beat_t'({f2_win, beat_t'(0)} >> f2_run2_amt) & range_mask(
+      f2_run2_lo, f2_run2_hi
+  );
+  assign aw_bits = beat_t'({f2_aw, beat_t'(0)} >> f2_aw_amt) & range_mask(f2_plan.aw_lo, f2_aw_hi);
+
+  always_comb begin
+    slot = '0;
+    slot.data = f2_plan.has_sys ? (pay_bits | run2_bits | aw_bits) : '0;
+    slot.hi = f2_plan.hi;
+    slot.sys_lo = f2_plan.sys_lo;
+    slot.sys_hi = f2_plan.sys_hi;
+    slot.suf_hi = f2_plan.suf_hi;
+    slot.run2_lo = f2_plan.run2_lo;
+    slot.sf_offset = f2_plan.sf_offset;
+    slot.has_run2 = f2_plan.has_run2;
+    slot.has_sys = f2_plan.has_sys;
+    slot.sys_first = f2_plan.sys_first;
+    slot.sys_last = f2_plan.sys_last;
+    slot.has_pre = f2_plan.has_pre;
+    slot.has_suf = f2_plan.has_suf;
+    slot.beat_end = f2_plan.beat_end;
+    slot.sf_start = f2_plan.sf_start;
+  end
+
+  assign slot_valid = f2_v;
+  assign seq_idle = (mode_q == SEQ_IDLE);
+  assign seq_held = (mode_q == SEQ_HELD);
+  assign busy = plan_v || f2_v;
+
+  // Fields used by the receive side and the encoder only
+  logic unused_fields;
+  assign unused_fields = ^{ctrl.rx_enable, ctrl.tolerance, ctrl.presync, ctrl.loss, hdr.mb,
+                           hdr.iter_limit, hdr.offset, hdr.order, hdr.weight, fifo_count,
+                           f2_plan.aw_cnt, f2_plan.aw_base, f2_plan.pay_cnt, f2_plan.stop,
+                           f2_plan.pay_lo, f2_plan.pay_first, f2_plan.run2_pay_lo};
+
+`ifndef SYNTHESIS
+  // Handshakes
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && !slot_ready |=> slot_valid)
+  else $error("czf_tx_framer: slot dropped while stalled");
+  assert property (@(posedge clk) disable iff (!rst_n) slot_valid && !slot_ready |=> $stable(slot))
+  else $error("czf_tx_framer: slot changed while stalled");
+
+  // Window and plan invariants
+  assert property (@(posedge clk) disable iff (!rst_n) win_v[1] |-> win_v[0])
+  else $error("czf_tx_framer: window has a gap");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      plan_v && plan_q.has_sys |-> plan_q.sys_lo < plan_q.sys_hi && plan_q.sys_hi <= plan_q.hi)
+  else $error("czf_tx_framer: empty or misplaced systematic run");
+  assert property (@(posedge clk) disable iff (!rst_n) plan_v |-> 32'(plan_q.hi) <= LINE_W)
+  else $error("czf_tx_framer: piece past the beat end");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mode_q == SEQ_SYS |-> sys_end_q > span_t'(start_q) && par_end_q > sys_end_q)
+  else $error("czf_tx_framer: codeword bounds out of order");
+`endif
+
+endmodule
