@@ -64,18 +64,20 @@ test_for() {
 }
 
 draw() {
-  candidates "$1" | shuf -n "$count_each" --random-source=<(yes "$seed_name-$2")
+  local taken=0
+  while IFS=$'\t' read -r file line; do
+    [ "$taken" -ge "$count_each" ] && break
+    old=$(sed -n "${line}p" "$file")
+    new=$(pick_operator "$old") || continue
+    printf 'm%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$old" "$new" "$(test_for "$file")" >> "$table"
+    echo "draw: m$(printf %02d "$next") ($2) $file:$line"
+    next=$((next + 1))
+    taken=$((taken + 1))
+  done < <(candidates "$1" | shuf --random-source=<(yes "$seed_name-$2"))
 }
 
 [ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-next=$(($(wc -l < "$table")))
-{
-  draw "$control_files" control
-  draw "$datapath_files" datapath
-} | while IFS=$'\t' read -r file line; do
-  old=$(sed -n "${line}p" "$file")
-  new=$(pick_operator "$old") || continue
-  printf 'm%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$old" "$new" "$(test_for "$file")" >> "$table"
-  echo "draw: m$(printf %02d "$next") $file:$line"
-  next=$((next + 1))
-done
+next=$(grep -c -v -e '^#' -e '^id' "$table")
+next=$((next + 1))
+draw "$control_files" control
+draw "$datapath_files" datapath

@@ -13,7 +13,7 @@ mkdir -p "$work"
 binary_for() {
   case "$1" in
     test-core) echo build/core_tb/Vcore_tb ;;
-    test-tx) echo build/tx_tb/Vtx_tb ;;
+    test-tx) echo build/tx/full/Vtx_tb ;;
     test-framer) echo build/framer_tb/Vframer_tb ;;
     test-top) echo build/top_tb/full/Vtop ;;
     *) return 1 ;;
@@ -54,7 +54,7 @@ run_one() {
 export -f run_one binary_for
 export work
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line old new target; do
+grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
   if [ -n "$only" ] && [ "$only" != "$id" ] && [ "$only" != "$target" ]; then
     continue
   fi
