@@ -62,13 +62,14 @@ Bits encode(const Profile& profile, const Bits& info);
 bool syndrome_ok(const Profile& profile, const Bits& codeword);
 
 // Bit-exact layered offset min-sum decoder; llr values in -15..15
-// An LLR of -16 is taken as -15, as the dispatcher delivers it.
+// An input of -16 is taken as -15, which is what the framer delivers for it.
 struct DecodeResult {
   Bits hard;  // n hard decisions
   int iterations = 0;
   bool uncorrectable = false;
   int corrected = 0;
   int stop_position = -1;  // processing position of the deciding layer, -1 at the limit
+  std::vector<int> app;    // final APP values
 };
 DecodeResult decode(const Profile& profile, const Llrs& llr);
 
@@ -99,6 +100,10 @@ class RxFramer {
  public:
   RxFramer(const Profile& profile, const FramerSettings& framer);
   void push_beat(const Llrs& beat);  // 256 LLRs, -16..15
+  // Completed receive switch. In lock the new profile applies from the next
+  // alignment position not yet checked, so call it before pushing the beat
+  // that completes that word. Otherwise hunt restarts at the next pushed beat.
+  void switch_profile(const Profile& profile);
   enum State { kHunt = 1, kPresync = 2, kLock = 3 };
   State state() const;
   long lock_count() const;   // times lock was gained
@@ -149,7 +154,7 @@ struct Channel {
 std::vector<double> awgn_llr(const Bits& bits, const Channel& channel, Rng& rng);
 // Quantizer standing in for the equalizer: round and saturate to -16..15
 Llrs quantize(const std::vector<double>& llr, double llr_scale);
-// Sign-error injection: each LLR sign flipped with probability p
+// Sign-error injection: each LLR negated with probability p (0 becomes -1, -16 becomes 15)
 void inject_sign_errors(Llrs& llr, double p, Rng& rng);
 
 // Floating-point layered sum-product decoder (accuracy reference)
@@ -163,7 +168,7 @@ FloatResult decode_float(const Profile& profile, const std::vector<double>& llr,
 // Seed from a readable name (FNV-1a)
 uint64_t seed_of(const std::string& name);
 
-// Channel of the accuracy run (doc "Decoding accuracy")
+// Accuracy run channel, as chosen by make accuracy
 inline constexpr double kAccuracyLlrScale = 2.0;
 inline constexpr int kAccuracyOffset = 1;
 Channel accuracy_channel(double ebn0_db);
