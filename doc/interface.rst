@@ -247,7 +247,9 @@ soon as its last LLR has arrived, without waiting for later input. Every other L
 delivered as -15, so every LLR the decoders see lies in -15 to +15.
 
 Clearing ``RX_ENABLE`` takes effect at once in hunt and presync, and at the end
-of the superframe being delivered in lock. Setting it again before that
+of the superframe being delivered in lock (the last one whose alignment word has
+been checked). Line positions count again from 0 when the side is enabled
+again. Setting it again before that
 boundary cancels the stop. Disabling is not a loss of lock. ``STATUS.RX_IDLE``
 is high while the framer is off.
 
@@ -394,7 +396,7 @@ a profile has several faults, its status is the lowest code among them.
 
 The parity part must have this form. Column block ``kb`` has exactly three
 circulants, at base rows 0, ``x`` and ``mb-1`` for some ``0 < x < mb-1``, with
-shifts ``a``, 0 and ``a``. Column block ``kb+1+j`` (``j = 0`` to ``mb-2``) has
+shifts ``a``, 0 and ``a`` for any ``a`` below Z. Column block ``kb+1+j`` (``j = 0`` to ``mb-2``) has
 shift-0 circulants at base rows ``j`` and ``j+1`` and nowhere else.
 
 Only the header fields and entries listed above are read. Entries that have not
@@ -426,7 +428,8 @@ framer there with ``s_axis_llr_tready`` low, waits until every codeword already
 delivered has left the framer and the dispatcher and every core is idle with an
 empty input buffer, loads the new profile into every core and resumes. When the
 framer is not in lock there is no boundary to wait for, and it is held in hunt
-(input accepted and discarded) until the cores drain. Codewords decoded before
+(input accepted and discarded) until the cores drain. Hunting then starts again
+from position 0 at the next beat, as after an enable. Codewords decoded before
 the switch are released with their own profile's length and alignment bits.
 After the switch the framer expects the next alignment word at the boundary it
 stopped at and uses the new superframe length from there on.

@@ -292,7 +292,7 @@ int main(int argc, char** argv) {
                   second->scale, second->offset, total(*second));
     doc << line;
     if (scale_recorded && offset_recorded) {
-      doc << " They agree with ``kAccuracyLlrScale`` of the model and with the\n"
+      doc << " These values agree with ``kAccuracyLlrScale`` of the model and with the\n"
              "default code's offset, so the RTL comparison codewords use the same channel.\n\n";
     } else {
       std::snprintf(line, sizeof line,
