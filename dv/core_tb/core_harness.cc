@@ -461,8 +461,8 @@ void CoreHarness::drive() {
   randomize_idle_inputs();
   if (in_reset_) return;
 
-  // Schedule broadcast
-  if (!sched_entries_.empty()) {
+  // Schedule broadcast, with gaps
+  if (!sched_entries_.empty() && below(rng_, 4) != 0) {
     const czf::Entry& entry = sched_entries_.front();
     const std::array<int, 3>& key = sched_keys_.front();
     top_->sched_valid = 1;

@@ -21,11 +21,7 @@ using namespace core_tb;
 namespace {
 
 // Cases that fail against the current core, each with its reason
-const std::map<std::string, std::string> kKnownIssues = {
-    {"default_code_cycle_figure",
-     "the default code tables were generated with pass two at tlast + 3, and the core schedule starts it at "
-     "tlast + 4, which gives the default code 31 cycles per iteration against the generator's 23"},
-};
+const std::map<std::string, std::string> kKnownIssues = {};
 
 constexpr long kWatchdog = 3000;
 

@@ -59,12 +59,12 @@ grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old ne
     continue
   fi
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results.txt"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$work/results-${only:-all}.txt"
 
-killed=$(grep -c ': KILLED' "$work/results.txt" || true)
-survived=$(grep -c ': SURVIVED' "$work/results.txt" || true)
-other=$(grep -vc -e ': KILLED' -e ': SURVIVED' "$work/results.txt" || true)
+killed=$(grep -c ': KILLED' "$work/results-${only:-all}.txt" || true)
+survived=$(grep -c ': SURVIVED' "$work/results-${only:-all}.txt" || true)
+other=$(grep -vc -e ': KILLED' -e ': SURVIVED' "$work/results-${only:-all}.txt" || true)
 echo "mutants: $killed killed, $survived survived, $other not run"
-if grep -q ': ERROR' "$work/results.txt"; then
+if grep -q ': ERROR' "$work/results-${only:-all}.txt"; then
   exit 1
 fi
