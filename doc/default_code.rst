@@ -120,8 +120,10 @@ counted over all eight lanes.
 An iteration takes 30 cycles in steady state, which is exactly the required
 maximum. The first iteration of a codeword takes 29, because no earlier write
 is pending when it starts. Both figures come from the generator's cycle model
-and are printed by ``make code``. The core testbench measures the figure on the
-RTL in ``make test-core`` and compares it with ``CYCLES_PER_ITER``.
+and are printed by ``make code``. ``make test-core`` measures the iteration
+gaps on the RTL from the ``iteration_start`` pulses and fails unless they match
+the schedule rules and ``CYCLES_PER_ITER``. On these tables it measures 29 for
+the first iteration and 30 for every later one.
 
 Pass two of a layer starts 4 cycles after its final issue, because the last
 group still has to pass stages A, B1 and B2. A block that the next layer reads
@@ -130,9 +132,9 @@ transition that shares a block costs at least 4 issue cycles. Two layers of
 depth 3 always share a block in each lane, because a lane holds only five
 blocks. The two transitions that share nothing (into positions 3 and 7) take 2
 cycles each. Note that the order within each layer matters as much as the
-order of the layers. In every lane a block that the next layer reads is issued
-first, so that it is written in the first cycle of pass two, and a block that
-the layer before writes late is issued last.
+order of the layers. In each lane the blocks that the next layer reads are
+issued early, so that they are written early in pass two, and the blocks that
+the layer before writes late are issued last.
 
 The aim of 28 cycles is not met. The search below finds no frame shorter than
 30 cycles for which every lane has a schedule and a processing order exists,
@@ -168,8 +170,9 @@ processing order first, and places the shifts last.
    them so that, under the greedy issue of the core, no layer needs more cycles
    than the frame gives it, including the wrap into the next iteration. The
    systematic blocks take weights 4 and 5, and the parity block weight 3 in lane
-   0 and 2 in the other lanes. Frames are tested from the longest down, and a
-   frame that no lane fits rules out every frame inside it, because shorter
+   0 and 2 in the other lanes. Frames are first tested from the longest down
+   with the parity block free to take any positions, and a frame that no lane
+   fits rules out every frame that is no longer at any position, because shorter
    layers only leave less time for the writes.
 3. From the shortest remaining frame up, it searches processing orders (never
    base-row order) in which every lane's parity block lands on positions that

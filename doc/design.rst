@@ -115,8 +115,9 @@ pulse, with the descriptor, comes in or after the cycle of the codeword's last
 write. The dispatcher starts a codeword on a core only while its
 ``ibuf_free`` is high. ``ibuf_free`` falls in the cycle after a commit and
 rises again once the first iteration has read every column block. ``idle`` is
-high while the core holds no committed codeword that is queued or decoding (its
-output buffer may still hold one). ``decode_tag`` is the tag of the codeword
+low while the core holds a committed codeword that is queued, decoding or not
+yet unloaded. Its output buffer may still hold an unloaded result that waits
+for release, because that result no longer depends on the schedule. ``decode_tag`` is the tag of the codeword
 decoding, or of the queued one when none decodes.
 
 Cores to output
@@ -172,9 +173,13 @@ The issue rules, which the default code's cycle model reproduces exactly:
   cycle each lane writes the ``k``-th entry it issued.
 
 The early stop flags of the interface specification are set at the end of a
-layer's pass one (B2) and cleared by the sign-change flags of pass two (C), and
-the stop test is made when a layer's pass one ends. A stop cancels the deciding
+layer's pass one (B2) and cleared by the sign-change flags of pass two (C). The
+stop test is made in the first cycle of the layer's pass two, on the flags that
+include the clears of the previous layer's last write. A stop cancels the deciding
 layer's pass two and every later issue, and releases their claims. At the
 iteration limit without a stop, the core checks each layer whose flag is clear
 against the final signs with a pass-one-only sweep, and the codeword is
-uncorrectable if any such layer fails.
+uncorrectable if any such layer fails. The sweep pushes nothing into the Q
+buffer and writes neither check store. It ends at the first failing layer, so a
+codeword that stays wrong costs a few cycles, but one corrected late in the
+last iteration with every flag clear costs a sweep of the whole iteration.

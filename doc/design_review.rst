@@ -166,3 +166,47 @@ Second review
        are refused while it is being validated.
      - ``make test-top``: register tests of writes during and after
        validation.
+
+Review of the changes
+---------------------
+
+The changes above (per-layer stop flags and the limit sweep, the last-group
+hold with pass two four cycles after the final issue, the unequal row weights,
+disable at the superframe boundary, the wider drain condition and the profile
+valid rules) were reviewed again from the documents alone.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 17
+     - At the iteration limit the sweep was in no budget. A default codeword
+       corrected in the last pass two with every flag clear sweeps all eight
+       layers (20 issue cycles), for about 277 cycles of core time against
+       261.
+     - high
+     - None in the RTL yet. The sweep ends at the first failing layer, so an
+       uncorrectable codeword costs a few cycles. The late-corrected case is
+       listed as a known issue with its cost.
+     - ``make test-core`` core time on codewords that reach the limit.
+   * - 18
+     - Clearing the transmit enable while no payload arrives never completes,
+       because the framer looked at the enable only when it planned the end of
+       a superframe. ``TX_IDLE`` stays low and every framer setting write is
+       refused.
+     - medium
+     - The framer also stops while it waits for the first payload of a
+       superframe.
+     - ``make test-tx``: enable, no payload, disable.
+   * - 19
+     - As documented, the pass-one-only sweep pushed Q values that pass two
+       never pops, so a sweep over every layer overflows the Q buffer.
+     - low
+     - The sweep pushes nothing and writes neither check store, as the RTL
+       already did. The documents now say so.
+     - ``make test-core`` limit cases with the Q buffer assertions on.

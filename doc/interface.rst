@@ -251,7 +251,8 @@ of the superframe being delivered in lock (the last one whose alignment word has
 been checked). Line positions count again from 0 when the side is enabled
 again. Setting it again before that
 boundary cancels the stop. Disabling is not a loss of lock. ``STATUS.RX_IDLE``
-is high while the framer is off.
+is high once the framer is off and holds no data. Codewords already delivered
+keep the alignment length they were delivered with.
 
 After reset the settings are: alignment word ``5A0F3C96E1D24B87C3A569F01E2DB478``
 (``AW_WORD3`` to ``AW_WORD0``), ``AW_LEN`` 64, ``TOLERANCE`` 8, ``PRESYNC`` 2
@@ -340,8 +341,9 @@ order.
 
 A profile is valid only after it has been committed and has passed validation.
 The validator reads the header and the entries of base rows ``0`` to ``mb-1``,
-entries ``0`` to ``weight-1``, and finishes within 600 cycles of the commit.
-Each APB read of an entry of the profile being validated delays it by one cycle. If
+entries ``0`` to ``weight-1``, and finishes within 600 cycles of the commit
+when no entry of that profile is read over APB meanwhile. Each such read delays
+it by one cycle. If
 a profile has several faults, its status is the lowest code among them.
 
 .. list-table::
@@ -406,8 +408,9 @@ that the header makes used.
 After reset a loader writes the default code into profile 0, marks it valid and
 makes it active on both sides. Profiles 1 to 3 have all header fields zero and
 status ``UNCOMMITTED``. The default code has Z = 256, ``mb`` = 8, ``nb`` = 40,
-160 circulants and an iteration limit of 8. Its tables and the method that
-built it are in the default code document.
+160 circulants and an iteration limit of 8. Its tables are generated into
+``rtl/czf_default_code_pkg.sv`` and ``dv/model/czf_default_code.h``, and the
+default code document describes how they were built.
 
 Profile switching
 -----------------
@@ -485,8 +488,9 @@ until the default profile is loaded, ``pready`` stays low.
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
-     - 0 ``LOCK_GAINED``, 1 ``LOCK_LOST``, 2 ``UNCORRECTABLE``,
-       3 ``VALIDATION_DONE``, 4 ``RX_SWITCH_DONE``, 5 ``TX_SWITCH_DONE``
+     - 0 ``LOCK_GAINED``, 1 ``LOCK_LOST``, 2 ``UNCORRECTABLE`` (set at the last
+       beat of an uncorrectable codeword's packet), 3 ``VALIDATION_DONE``,
+       4 ``RX_SWITCH_DONE``, 5 ``TX_SWITCH_DONE``
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -651,6 +655,10 @@ Rules where requests meet
      - As described under Registers
    * - Interrupt cause set in the same cycle as a write of 1 to clear it
      - The cause stays set
+   * - Profile write, commit or select in the cycle in which that profile's
+       validation ends
+     - The order is free: the access sees the profile either still busy or
+       with its final status
 
 Reset
 -----

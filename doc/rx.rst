@@ -1,0 +1,241 @@
+Receive framer and dispatcher
+=============================
+
+The receive path has two units. ``czf_rx_framer`` finds the superframe on the
+sign bits of the incoming LLRs, realigns the stream so that every codeword
+starts at LLR 0 of a beat, pins the alignment LLRs and stalls its input while
+the dispatcher is stalled. ``czf_dispatch`` clamps -16 to -15, cuts the
+codeword-aligned beats into column blocks of ``Z`` LLRs, picks a core for each
+codeword and writes that core's input buffer. Their behavior at the ports
+follows the sections "Receive framer", "Codeword dispatch and output order"
+and "Profile switching" of the Chuzhou-FEC interface specification.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - File
+     - Job
+   * - ``czf_rx_framer``
+     - ``rtl/rx/czf_rx_framer.sv``
+     - Beat pipeline, lock state machine, output buffer
+   * - ``czf_hunt``
+     - ``rtl/rx/czf_hunt.sv``
+     - 256 alignment word correlators
+   * - ``czf_rx_align``
+     - ``rtl/rx/czf_rx_align.sv``
+     - Realigner, codeword marks, alignment pinning
+   * - ``czf_rx_funnel``
+     - ``rtl/rx/czf_rx_funnel.sv``
+     - LLR funnel shifter, used by the realigner and by every dispatcher lane
+   * - ``czf_dispatch``
+     - ``rtl/rx/czf_dispatch.sv``
+     - Clamp, block gearbox, core choice, tags, input buffer writes
+
+Framer pipeline
+---------------
+
+Beats move through seven stages. Each stage has its own valid bit, so a gap
+in the input leaves a bubble and does not stop the stages ahead of it. The
+realigner drains the last stage, and ``s_axis_llr_tready`` is low only when
+the stages are full, which in practice means in lock with the dispatcher
+stalled or during the one extra cycle per codeword described below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - Input register
+   * - 1
+     - The beat waits for the next one, whose first 127 sign bits complete
+       the windows of its high start positions
+   * - 2
+     - Mismatches in each 32-bit chunk of the word, at all 256 start positions
+   * - 3
+     - Sum of the four chunk counts (the distance)
+   * - 4
+     - Compare with ``TOLERANCE``, and the distance at the expected position
+   * - 5
+     - Lowest matching position, lock state machine
+   * - 6
+     - Realigner, with stage 5 as the following beat
+
+One bank of correlators serves both hunt and the checks in presync and lock,
+and the distance at a checked position becomes the alignment-word error count
+of that superframe. The word is masked to ``AW_LEN`` before the compare, so
+bits past the word never count.
+
+The state machine sees each beat once, when it leaves stage 5. It keeps the
+next expected position as a beat countdown and an offset within the beat. One
+superframe is ``8n`` bits, so its offset part is ``8(n mod 32)`` and its beat
+part is ``n`` shifted right by 5, and no divider is needed for any ``n``. A
+superframe is never shorter than four beats, which stage 4 relies on because
+it selects the checked distance with the expected offset of the state machine
+two beats ahead of it.
+
+Realignment
+-----------
+
+The realigner keeps a running offset into the current beat. Each output beat
+is the 256 LLRs from that offset on, taken from the current beat and the one
+after it, and a beat is released when the offset runs past its end. The last
+beat of a codeword carries ``n mod 256`` LLRs, so when ``n`` is not a multiple
+of 256 the realigner spends one cycle per codeword without releasing a beat,
+and the input runs at ``n/256`` divided by ``ceil(n/256)`` of the line rate
+(0.976 at ``n`` = 2000).
+
+Every output beat carries ``cw_start``, ``cw_last``, ``count``, ``cw_index``
+and ``align_len``. On the first beat of codeword 0 the first ``AW_LEN`` LLRs are
+replaced by +15 or -15 with the sign of the word. LLRs of -16 are passed on
+unchanged, because the dispatcher clamps them.
+
+A two-entry output buffer sits between the realigner and ``beat_ready``, so
+the dispatcher handshake never reaches the pipeline enables in the same cycle.
+
+Stopping and switching
+----------------------
+
+When ``RX_ENABLE`` falls or ``rx_hold`` rises in lock, the state machine parks
+at the next expected position. The beat that holds it moves into the realigner
+with its decision deferred, the realigner finishes the superframe before it and
+waits. For a hold, ``rx_held`` rises once the output buffer is empty. When
+``rx_hold`` falls, the parked check is decided with the new profile's length,
+so the framer stays in lock and delivers from the boundary it stopped at. For a
+disable, the framer goes off when the realigner reaches the boundary. Setting
+``RX_ENABLE`` again before that resumes without a stop.
+
+In hunt and presync a disable takes effect at once. A hold moves presync back
+to hunt, and hunt ignores matches while ``rx_hold`` is high. If lock was lost
+while the realigner still delivered the previous superframe, that superframe is
+completed first. ``rx_idle`` rises only when the framer is off and its
+pipeline and output buffer are empty, so you can write new framer settings as
+soon as ``STATUS.RX_IDLE`` is set.
+
+The framer reads the profile geometry from ``rx_hdr`` through three register
+stages. ``rx_hdr`` must therefore be stable for four cycles before ``rx_hold``
+falls, which every schedule broadcast satisfies.
+
+A beat normally waits in stage 1 for the beat after it. In lock only the next
+check reads the correlators, so the beats before the checked beat, and the
+checked beat itself when the word ends inside it, go on alone. If the input
+stops, the last complete superframe is therefore delivered unless the next
+alignment word crosses into the beat that has not arrived.
+
+Dispatcher
+----------
+
+The dispatcher holds two beats. Each cycle it writes the blocks that start in
+the first beat, eight at most and one per lane, and a block that runs into the
+second beat waits for it. The plan for a cycle is computed one cycle ahead
+from the room left in the first beat and the blocks left in the codeword, so
+the lane offsets, enables and addresses come from registers. Every lane has
+its own funnel shifter over the two beats. This carries the full line rate for
+``Z`` of 32 or more. At smaller ``Z`` the eight-block limit sets the rate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case (``make test-framer``)
+     - Line beats per cycle
+   * - ``Z`` = 128, ``nb`` = 16
+     - 1.000
+   * - ``Z`` = 64, ``nb`` = 16
+     - 0.999
+   * - ``Z`` = 32, ``nb`` = 24
+     - 0.999
+   * - ``Z`` = 100, ``nb`` = 20
+     - 0.976 (the realigner bound)
+   * - ``Z`` = 17, ``nb`` = 12
+     - 0.400
+
+The core for a codeword is chosen when its first beat is at the front: an idle
+core with a free input buffer, lowest index first, otherwise the busy core with
+a free input buffer whose ``decode_tag`` is oldest relative to the next tag,
+otherwise the framer is stalled. The choice is registered in two stages. A core
+is claimed from the start of its codeword until the commit, and a core taken in
+the current cycle is masked at once, so codewords of two beats or more start
+back to back. A codeword of one beat can start at most every other cycle. At
+the start the dispatcher also checks the live ``ibuf_free`` of the chosen core.
+
+Tags count from 0 after reset and wrap at ``2^TAG_W``. The commit pulse and the
+descriptor come in the same cycle as the codeword's last write.
+``dispatch_idle`` is high when neither beat register is full, no codeword is in
+progress and no write or commit is in the output registers.
+
+Verification
+------------
+
+``make test-framer`` builds the framer and the dispatcher into one Verilator
+harness (``dv/framer_tb``), with assertions on and random initial state.
+Expected superframes come from the reference model (``czf::RxFramer``), fed
+with every beat the framer accepts outside the off state. The line is random
+data with the alignment word at the start of each superframe and sign errors
+from ``czf::inject_sign_errors``. The testbench clamps -16 in the framer output
+before the compare. In the dispatcher cases, C++ stand-ins for the six cores
+take the writes and commits, and every committed codeword is compared with the
+model's. The cases run in about 30 seconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``offsets_aw32``, ``offsets_aw128``
+     - Lock from each of the 256 bit offsets, word straddling the beat
+       boundary, ``Z`` = 17 and 20
+   * - ``z17_stream``
+     - 200 superframes at ``Z`` = 17 with sign errors, input gaps and output
+       stalls
+   * - ``loss_rehunt``
+     - Misses in lock, loss after ``LOSS`` misses, presync miss, re-hunt
+   * - ``stress_ber_12e-2``
+     - 400 superframes at a sign error rate of 0.12, with repeated losses,
+       presync misses and false hunt matches
+   * - ``disable_lock``, ``disable_hunt``
+     - Whole superframes at a disable in lock, off in one cycle in hunt
+   * - ``hold_switch``, ``switch_in_lock``
+     - Hold and release in lock and hunt, and a switch to a shorter profile
+       that continues in lock from the held boundary
+   * - ``reset_traffic``
+     - Reset in lock, a transfer in the first cycle after, relock
+   * - ``flush_tail``
+     - Input stopped right after a superframe, which must still come out
+   * - ``dispatch_*``, ``rate_*``
+     - Block writes, commits, tags and descriptors against the model, and
+       every core choice against the rule applied to the status the choice
+       was registered from, with slow and with fast cores
+   * - ``lock_ber_2e-2``, ``hold_ber_2e-2``
+     - Lock time and 1,000 superframes without loss at a sign error rate of
+       2e-2, on the default code's geometry
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target (``make test-framer``)
+     - Requirement
+     - Measured
+   * - Lock from a random offset at 2e-2, worst of 16
+     - 4 superframes
+     - 3.01 superframes
+   * - Losses of lock over 1,000 superframes at 2e-2
+     - 0
+     - 0
+
+The lock time counts every beat the framer took from the start to the lock,
+including the few still in its pipeline.
+
+Limits
+------
+
+* The testbench builds the full-size configuration only. The layout
+  configuration (``Z_MAX`` 64, two cores) is linted but not simulated.
+* A hold in hunt is checked for the absence of a lock while held, not against
+  the model, because the model hunts through the hold.
+* The ready chain from the realigner back through the seven stages to
+  ``s_axis_llr_tready``, and its fanout to the stage enables, is the longest
+  control path of the framer, estimated at about 25 gate levels from the logic. Neither unit
+  has been synthesized or timed yet.
+* A failed assertion fails the case it occurs in. The testbench does not stop
+  at the first one, so a broken build can print many assertion messages.
