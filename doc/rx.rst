@@ -67,7 +67,8 @@ and the distance at a checked position becomes the alignment-word error count
 of that superframe. The word is masked to ``AW_LEN`` before the compare, so
 bits past the word never count.
 
-The state machine sees each beat once, when it leaves stage 5. It keeps the
+The beat taken in the cycle in which the framer first sees ``RX_ENABLE`` is
+line position 0. The state machine sees each beat once, when it leaves stage 5. It keeps the
 next expected position as a beat countdown and an offset within the beat. One
 superframe is ``8n`` bits, so its offset part is ``8(n mod 32)`` and its beat
 part is ``n`` shifted right by 5, and no divider is needed for any ``n``. A
@@ -93,6 +94,13 @@ unchanged, because the dispatcher clamps them.
 
 A two-entry output buffer sits between the realigner and ``beat_ready``, so
 the dispatcher handshake never reaches the pipeline enables in the same cycle.
+
+The ``superframe`` event, with the alignment-word errors of that superframe,
+is raised when the superframe's last beat enters the output buffer. A
+superframe that has started but is not yet complete is not counted, so
+``STAT_SUPERFRAMES`` and ``STAT_AW_ERRORS`` cover whole superframes only.
+``lock_gained`` and ``lock_lost`` are raised by the state machine at the check
+that decides them.
 
 Stopping and switching
 ----------------------
@@ -133,6 +141,8 @@ from the room left in the first beat and the blocks left in the codeword, so
 the lane offsets, enables and addresses come from registers. Every lane has
 its own funnel shifter over the two beats. This carries the full line rate for
 ``Z`` of 32 or more. At smaller ``Z`` the eight-block limit sets the rate.
+When the last beat of a codeword holds fewer than ``Z`` LLRs, no block starts
+in it, so the last step takes its block across both beats and releases both.
 
 .. list-table::
    :header-rows: 1
@@ -147,6 +157,8 @@ its own funnel shifter over the two beats. This carries the full line rate for
      - 0.999
    * - ``Z`` = 100, ``nb`` = 20
      - 0.976 (the realigner bound)
+   * - ``Z`` = 60, ``nb`` = 13
+     - 0.761 (the realigner bound is 0.762)
    * - ``Z`` = 17, ``nb`` = 12
      - 0.400
 

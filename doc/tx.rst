@@ -95,8 +95,11 @@ block of the current bank to its line offset. The placers past the second are
 narrower, because a block that far into a beat must be short. The beat is
 collected in an accumulator and handed to the output register when the piece
 that ends it has been placed. The queue covers the latency from a piece to its
-parity, so after the first codeword the parity is ready when its beat reaches
-the gearbox. A piece that holds a parity tail, a whole run and a parity head
+parity. When the line starts, after a stop, a switch or a gap that emptied the
+queue, the gearbox waits until seven pieces are queued (or a parity bank is
+ready, or the framer has stopped) before it places the first one. The parity
+of the first codeword is then ready when its beat reaches the gearbox, so the
+line does not pause at the first parity beat. A piece that holds a parity tail, a whole run and a parity head
 (``k`` below 255) uses both banks at once. The first eight placers take the
 tail from one bank and the other nine take the head from the other, so the
 placers of the second group are at least 64 bits wide. This is done for Z of
@@ -153,6 +156,16 @@ stays contiguous. If ``tx_enable`` was cleared while the side was held, the
 partial beat is closed with zeros, the rest of a partly used payload beat is
 dropped and the side stops. A stopped side starts again at bit 0 of a new
 beat.
+
+The framer plans the first piece of the next superframe before its payload
+arrives. While that piece still waits for payload, no bit of the superframe has
+been placed, so a clear of ``tx_enable`` or a rise of ``tx_hold`` is taken there
+as well. The waiting piece is replaced by the one that closes the previous
+superframe as described above. If the piece joined the previous superframe's
+last parity to the new superframe's first run, only the second run is dropped.
+Without this, a stop or a switch would wait for payload that the source may
+never send. A superframe whose first piece holds only alignment bits has
+started once that piece is placed, so it still needs its payload.
 
 Throughput
 ----------
@@ -315,6 +328,10 @@ bits are checked as well. Each wait has a watchdog.
    * - ``disable``
      - A stop cancelled before the boundary, a stop in mid-superframe and a
        restart
+   * - ``dry_source``
+     - A stop with no payload ever offered, and a stop or a switch 0 to 15
+       cycles after the last whole line beat when the source has sent exactly
+       two superframes of payload, each followed by a normal run
    * - ``reset``
      - Reset in mid-traffic, then loading and starting at the earliest cycles
        with payload offered from the first cycle

@@ -5,33 +5,54 @@ import pathlib
 import re
 import sys
 
+FLOP_CELL = re.compile(r"^\s*(\d+)\s+\S+\s+(?:ASYNC_)?DFF\w*\s*$", re.M)
 
-def read_unit(folder):
+
+def read_run(folder):
     cells_text = (folder / "cells.txt").read_text()
     wns_text = (folder / "wns.txt").read_text()
     cells = re.findall(r"^\s*(\d+)\s+\S+\s+cells\s*$", cells_text, re.M)
-    if not cells:
-        cells = re.findall(r"Number of cells:\s+(\d+)", cells_text)
     area = re.findall(r"Chip area for (?:top )?module .*?:\s+([\d.]+)", cells_text)
-    wns = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", wns_text, re.M)
-    if not cells or not area or not wns:
-        raise ValueError(f"{folder}: unparsed synthesis or timing report")
-    return int(cells[-1]), float(area[-1]), float(wns.group(1))
+    boxes = re.findall(r"^\s*(\d+)\s+\S+\s+\S*czf_ram_1r1w\S*\s*$", cells_text, re.M)
+    flops = sum(int(count) for count in FLOP_CELL.findall(cells_text))
+    if not cells or not area:
+        raise ValueError(f"{folder}: unparsed cell statistics")
+    if wns_text.startswith("not timed"):
+        slack = None
+    else:
+        match = re.search(r"^worst slack\s+(?:max\s+)?(-?[\d.]+)", wns_text, re.M)
+        if not match:
+            raise ValueError(f"{folder}: unparsed timing report")
+        slack = float(match.group(1))
+    seconds = (folder / "seconds.txt").read_text().strip()
+    return int(cells[-1]), flops, sum(int(box) for box in boxes), float(area[-1]), slack, seconds
 
 
 def main():
     root = pathlib.Path(sys.argv[1])
     failed = False
-    print(f"{'size':8} {'unit':16} {'cells':>10} {'area um2':>12} {'slack ps':>9}")
-    for size in ("full", "layout"):
-        for folder in sorted((root / size).glob("*")):
-            try:
-                cells, area, wns = read_unit(folder)
-            except (OSError, ValueError) as error:
-                print(f"synth: {error}")
-                failed = True
-                continue
-            print(f"{size:8} {folder.name:16} {cells:10d} {area:12.1f} {wns:9.1f}")
+    print(f"{'run':30} {'cells':>9} {'flops':>8} {'RAMs':>5} {'area um2':>10} "
+          f"{'slack ps':>9} {'time s':>7}")
+    results = []
+    for run in sys.argv[2:]:
+        try:
+            cells, flops, boxes, area, slack, seconds = read_run(root / run)
+        except (OSError, ValueError) as error:
+            print(f"synth: {run}: {error}")
+            failed = True
+            continue
+        shown = "-" if slack is None else f"{slack:.1f}"
+        print(f"{run:30} {cells:9d} {flops:8d} {boxes:5d} {area:10.1f} {shown:>9} {seconds:>7}")
+        results.append((run, slack))
+
+    # Every timed run must close at the slow corner
+    for run, slack in results:
+        if slack is None:
+            print(f"synth: {run} not timed, RAM wrapper black-boxed for the cell count")
+            continue
+        verdict = "PASS" if slack >= 0 else "MISS"
+        name = run.replace("/", "_")
+        print(f"TARGET slack_{name}: measured {slack:.1f} ps (requirement 0) {verdict}")
     sys.exit(1 if failed else 0)
 
 

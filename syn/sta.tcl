@@ -7,7 +7,11 @@ foreach lib [split $::env(SYN_LIBS) " "] {
 read_verilog $out/netlist.v
 link_design $top
 read_sdc syn/czf.sdc
-report_checks -path_delay max -group_path_count 1 -digits 1 > $out/timing.txt
+
+# Report the worst path in full and the worst endpoints with their start points
+report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 > $out/timing.txt
+report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format summary \
+  -digits 1 > $out/paths.txt
 report_worst_slack -max -digits 1 > $out/wns.txt
 report_wns -digits 1 >> $out/wns.txt
 report_tns -digits 1 >> $out/wns.txt

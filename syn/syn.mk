@@ -6,27 +6,86 @@ SYN_LIB_NAMES = asap7sc7p5t_AO_RVT_SS_nldm_211120 asap7sc7p5t_INVBUF_RVT_SS_nldm
 SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
   $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib
 
-# Units timed at full size, and units counted at the layout size
-SYN_UNITS_FULL ?= czf_qsn czf_cnu czf_core_dp czf_core_ctrl czf_encoder czf_tx \
-  czf_rx_framer czf_dispatch czf_output czf_regs czf_profile
-SYN_UNITS_LAYOUT ?= czf_core czf_tx czf_rx_framer czf_dispatch czf_output czf_regs czf_profile czf_top
+# Runs at full size and at the layout size. A run is named after its top module unless
+# set otherwise below. The full-size czf_core and czf_top do not fit this machine, so the
+# core is timed by its parts at full size and whole at the layout size.
+SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_hunt \
+  czf_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
+  czf_profile
+SYN_RUNS_LAYOUT ?= czf_core czf_core_logic czf_tx czf_rx_framer czf_dispatch czf_output \
+  czf_regs czf_profile czf_top_logic
+
+# File lists by area
+SYN_F_CORE = rtl/common.f rtl/core.f
+SYN_F_TX = rtl/common.f rtl/tx.f
+SYN_F_RX = rtl/common.f rtl/rx.f
+SYN_F_OUT = rtl/common.f rtl/out.f
+SYN_F_REGS = rtl/common.f rtl/regs.f
+
+# Settings per run: top, file lists, configuration override, RAM wrapper model
+SYN_F_czf_qsn = $(SYN_F_CORE)
+SYN_F_czf_cnu = $(SYN_F_CORE)
+SYN_F_czf_core_ctrl = $(SYN_F_CORE)
+SYN_F_czf_core_unload = $(SYN_F_CORE)
+SYN_F_czf_core = $(SYN_F_CORE)
+SYN_TOP_czf_core_dp_lanes2 = czf_core_dp
+SYN_F_czf_core_dp_lanes2 = $(SYN_F_CORE)
+SYN_CFG_czf_core_dp_lanes2 = NUM_CORES:6,Z_MAX:256,LANES:2,NB_MAX:16,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:8,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
+SYN_RAM_czf_core_dp_lanes2 = macro
+SYN_RAM_czf_core_unload = macro
+SYN_TOP_czf_core_logic = czf_core
+SYN_F_czf_core_logic = $(SYN_F_CORE)
+SYN_RAM_czf_core_logic = blackbox
+SYN_F_czf_hunt = $(SYN_F_RX)
+SYN_F_czf_encoder = $(SYN_F_TX)
+SYN_F_czf_tx_framer = $(SYN_F_TX)
+SYN_F_czf_tx_gearbox = $(SYN_F_TX)
+SYN_F_czf_tx = $(SYN_F_TX)
+SYN_F_czf_rx_framer = $(SYN_F_RX)
+SYN_F_czf_dispatch = $(SYN_F_RX)
+SYN_F_czf_output = $(SYN_F_OUT)
+SYN_F_czf_regs = $(SYN_F_REGS)
+SYN_F_czf_profile = $(SYN_F_REGS)
+SYN_TOP_czf_top_logic = czf_top
+SYN_RAM_czf_top_logic = blackbox
+
+SYN_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv) syn/synth.tcl syn/sta.tcl syn/czf.sdc \
+  syn/czf_ram_1r1w_macro.sv syn/syn.mk
+SYN_DONE = $(addprefix $(BUILD)/syn/full/,$(addsuffix /done,$(SYN_RUNS_FULL))) \
+  $(addprefix $(BUILD)/syn/layout/,$(addsuffix /done,$(SYN_RUNS_LAYOUT)))
 
 $(BUILD)/syn/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
 	@mkdir -p $(dir $@)
 	gunzip -c $< > $@
 
-syn_run = mkdir -p $(2) && \
-  SYN_TOP=$(1) SYN_OUT=$(2) SYN_LIBS="$(SYN_LIBS)" SYN_LAYOUT=$(3) \
-    yosys -q -l $(2)/synth.log -c syn/synth.tcl && \
-  SYN_TOP=$(1) SYN_OUT=$(2) SYN_LIBS="$(SYN_LIBS)" sta -no_init -exit syn/sta.tcl > $(2)/sta.log
+# Synthesize, then time unless the RAM wrapper is a black box
+syn_setting = $(or $(SYN_$(1)_$(2)),$(3))
+syn_run = @run=$(notdir $(@D)); out=$(@D); rm -rf $$out; mkdir -p $$out; \
+  echo "synth: $$run at the $(1) size"; \
+  export TMPDIR=/tmp SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_LAYOUT=$(2) \
+    SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
+    SYN_FILELISTS="$(call syn_setting,F,$(notdir $(@D)),rtl/czf.f)" \
+    SYN_CFG="$(SYN_CFG_$(notdir $(@D)))" \
+    SYN_RAM=$(call syn_setting,RAM,$(notdir $(@D)),flops); \
+  start=$$(date +%s); \
+  yosys -q -l $$out/synth.log -c syn/synth.tcl > /dev/null || \
+    { echo "synth: $$run failed, see $$out/synth.log"; exit 1; }; \
+  if [ "$$SYN_RAM" = blackbox ]; then \
+    echo "not timed, RAM wrapper black-boxed" > $$out/wns.txt; \
+  else \
+    sta -no_init -exit syn/sta.tcl > $$out/sta.log 2>&1 || \
+      { echo "synth: $$run timing failed, see $$out/sta.log"; exit 1; }; \
+  fi; \
+  echo "$$(( $$(date +%s) - start ))" > $$out/seconds.txt; \
+  touch $@; \
+  echo "synth: $$run done in $$(cat $$out/seconds.txt) s"
 
-synth: $(SYN_LIBS)
-	@for unit in $(SYN_UNITS_FULL); do \
-	  echo "synth: $$unit at full size"; \
-	  $(call syn_run,$$unit,$(BUILD)/syn/full/$$unit,0) || exit 1; \
-	done
-	@for unit in $(SYN_UNITS_LAYOUT); do \
-	  echo "synth: $$unit at the layout size"; \
-	  $(call syn_run,$$unit,$(BUILD)/syn/layout/$$unit,1) || exit 1; \
-	done
-	$(PYTHON) syn/report.py $(BUILD)/syn
+$(BUILD)/syn/full/%/done: $(SYN_SOURCES) | $(SYN_LIBS)
+	$(call syn_run,full,0)
+
+$(BUILD)/syn/layout/%/done: $(SYN_SOURCES) | $(SYN_LIBS)
+	$(call syn_run,layout,1)
+
+synth: $(SYN_DONE)
+	$(PYTHON) syn/report.py $(BUILD)/syn $(addprefix full/,$(SYN_RUNS_FULL)) \
+	  $(addprefix layout/,$(SYN_RUNS_LAYOUT))

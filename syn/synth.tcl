@@ -1,22 +1,88 @@
 # Synthesis of one unit to ASAP7 standard cells
 yosys -import
 
-set top $::env(SYN_TOP)
-set out $::env(SYN_OUT)
-set libs [split $::env(SYN_LIBS) " "]
-set defines {-D SYNTHESIS}
-if {[info exists ::env(SYN_LAYOUT)] && $::env(SYN_LAYOUT) eq "1"} {
-  lappend defines -D CZF_LAYOUT
+proc env_or {name default} {
+  if {[info exists ::env($name)] && $::env($name) ne ""} {
+    return $::env($name)
+  }
+  return $default
+}
+
+# Expand a file list, with the RAM wrapper swapped for the stand-in when asked
+proc expand_list {path swap} {
+  set files {}
+  set handle [open $path]
+  set lines [split [read $handle] "\n"]
+  close $handle
+  set nested 0
+  foreach line $lines {
+    set line [string trim $line]
+    if {$line eq ""} continue
+    if {$nested} {
+      lappend files {*}[expand_list $line $swap]
+      set nested 0
+    } elseif {$line eq "-f"} {
+      set nested 1
+    } elseif {$swap && $line eq "rtl/common/czf_ram_1r1w.sv"} {
+      lappend files syn/czf_ram_1r1w_macro.sv
+    } else {
+      lappend files $line
+    }
+  }
+  return $files
+}
+
+set top [env_or SYN_TOP ""]
+set out [env_or SYN_OUT ""]
+set libs [split [env_or SYN_LIBS ""] " "]
+set ram [env_or SYN_RAM flops]
+set filelists [env_or SYN_FILELISTS rtl/czf.f]
+puts "synth: $top into $out, RAM wrapper as $ram"
+
+# Pick the configuration
+set options {-D SYNTHESIS --unroll-limit 1000000}
+if {[env_or SYN_LAYOUT 0] eq "1"} {
+  lappend options -D CZF_LAYOUT
+}
+if {[env_or SYN_CFG ""] ne ""} {
+  lappend options -G "CFG='{$::env(SYN_CFG)}"
+}
+if {$ram eq "blackbox"} {
+  lappend options --blackboxed-module czf_ram_1r1w
+}
+
+# Gather the sources
+set files {}
+foreach filelist $filelists {
+  lappend files {*}[expand_list $filelist [expr {$ram eq "macro"}]]
 }
 
 # Read and flatten
-set filelist rtl/czf.f
-if {[info exists ::env(SYN_FILELIST)]} {
-  set filelist $::env(SYN_FILELIST)
-}
-read_slang --unroll-limit 1000000 {*}$defines -f $filelist --top $top
+read_slang {*}$options --top $top {*}$files
 hierarchy -check -top $top
-synth -top $top -flatten
+
+# Run the coarse and fine steps of synth without its check pass, which takes tens of
+# minutes on the wide row loops, and without its generic abc, which the mapped abc repeats
+yosys proc
+flatten
+opt_expr
+opt_clean
+opt -nodffe -nosdff
+fsm
+opt
+wreduce
+peepopt
+opt_clean
+alumacc
+share
+opt
+memory -nomap
+opt_clean
+opt -fast -full
+memory_map
+opt -full
+techmap
+opt -fast
 
 # Map flops and logic to the slow-corner library
 set liberty_args {}

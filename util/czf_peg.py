@@ -28,9 +28,11 @@ OFFSET_MAX = 31
 CYCLE_BUDGET = 30
 
 # Pass two of a layer starts this many cycles after its final issue, because the last
-# group still passes A, B1 and B2. A block that the next layer reads therefore costs it
-# at least 4 cycles.
+# group still passes A, B1 and B2. A layer that reads a block written by the layer before
+# therefore takes at least 4 cycles.
 PASS_TWO_DELAY = 4
+
+# Cycles a frame may add to the least length of a position
 FRAME_SLACK = 1
 
 MODEL_ITERATIONS = 16
@@ -742,8 +744,8 @@ def hopeful_frames(candidates):
     """Test the frames from the longest down and return those that both lane kinds can fit.
 
     Lengthening a layer only gives pending writes more time, so a frame that no lane fits rules
-    out every frame it contains without a test. Greedy reordering can break this in rare cases,
-    so a frame ruled out that way is skipped, not proved to fail.
+    out, without a test, every frame that is no longer at any position. Greedy reordering can
+    break this in rare cases, so a frame ruled out that way is skipped, not proved to fail.
     """
     hopeless = set()
     hopeful = []

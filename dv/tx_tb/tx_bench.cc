@@ -132,9 +132,10 @@ void Bench::step() {
   auto* d = dut_.get();
 
   // Drive this cycle
-  if (!txp_valid_ && rng_.uniform() < offer_rate) {
+  if (!txp_valid_ && (offer_limit < 0 || offered_ < offer_limit) && rng_.uniform() < offer_rate) {
     for (auto& word : txp_beat_) word = static_cast<uint32_t>(rng_.next());
     txp_valid_ = true;
+    offered_++;
   }
   d->s_axis_txp_tvalid = txp_valid_;
   for (int w = 0; w < kWords; w++) d->s_axis_txp_tdata[w] = txp_beat_[w];

@@ -52,6 +52,7 @@ class Bench {
 
   double offer_rate = 1.0;  // chance a new payload beat is offered
   double ready_rate = 1.0;  // chance the line is ready
+  long offer_limit = -1;    // payload beats offered in all, -1 for no limit
 
   // Clocking
   void step();
@@ -77,6 +78,7 @@ class Bench {
   void forget_traffic();
   long cycle() const { return cycle_; }
   long marks_seen() const { return static_cast<long>(marks_.size()); }
+  long line_bits() const { return static_cast<long>(line_.size()); }
   Vczf_tx_harness* dut() { return dut_.get(); }
   bool failed() const { return !error_.empty(); }
   const std::string& error() const { return error_; }
@@ -90,6 +92,7 @@ class Bench {
 
   // Payload source
   bool txp_valid_ = false;
+  long offered_ = 0;
   std::vector<uint32_t> txp_beat_;
   czf::Bits payload_;
 

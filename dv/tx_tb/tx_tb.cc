@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <memory>
 #include <string>
@@ -249,6 +250,71 @@ Result case_disable() {
   return finish(*bench, result);
 }
 
+// Stop or switch while the source has run dry. A superframe none of whose
+// payload has arrived has not started, so the side must not wait for it.
+Result case_dry_source() {
+  czf::Rng rng(txtb::named_seed("seed_tx_dry_profile"));
+  ProfileShape shape{40, 4, 13, 4, false, false};
+  ProfileShape second_shape{48, 4, 9, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  czf::Profile second = txtb::make_profile(second_shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result) || !valid_or_fail(second, &result)) return result;
+  czf::FramerSettings framer = txtb::framer_settings(64, rng);
+  auto fail_with = [&](Bench& bench, const std::string& step) {
+    Result outcome = finish(bench, Result());
+    if (!outcome.pass) outcome.detail = step + ": " + outcome.detail;
+    return outcome;
+  };
+
+  // Enable with no payload at all, stop, then run normally
+  {
+    auto bench = std::make_unique<Bench>(g_context, "seed_tx_dry_empty");
+    bench->offer_limit = 0;
+    bench->reset(4);
+    bench->set_framer(framer);
+    bench->load_profile(profile);
+    bench->enable();
+    for (int i = 0; i < 40; i++) bench->step();
+    bench->stop(2000);
+    bench->offer_limit = -1;
+    bench->enable();
+    bench->run_superframes(2, kWatchdog);
+    bench->stop(kWatchdog);
+    Result outcome = fail_with(*bench, "no payload");
+    if (!outcome.pass) return outcome;
+  }
+
+  // Payload for two superframes only, then a stop or a switch at 0 to 15
+  // cycles after the last whole line beat of the second superframe
+  const long superframe_payload = 8L * profile.k() - framer.aw_len;
+  const long beats = (2 * superframe_payload + txtb::kLineW - 1) / txtb::kLineW;
+  const long whole_bits = 2L * 8 * profile.n() / txtb::kLineW * txtb::kLineW;
+  for (int switching = 0; switching < 2; switching++) {
+    for (int delay = 0; delay < 16; delay++) {
+      std::string step = std::string(switching ? "switch" : "stop") + " " + std::to_string(delay) +
+                         " cycles after the last whole beat";
+      auto bench = start_bench("seed_tx_dry_source", profile, framer);
+      bench->offer_limit = beats;
+      bench->enable();
+      while (bench->line_bits() < whole_bits && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+      for (int i = 0; i < delay; i++) bench->step();
+      if (switching) {
+        bench->load_profile(second);
+      } else {
+        bench->stop(2000);
+      }
+      bench->offer_limit = -1;
+      if (!switching) bench->enable();
+      bench->run_superframes(2, kWatchdog);
+      bench->stop(kWatchdog);
+      Result outcome = fail_with(*bench, step);
+      if (!outcome.pass) return outcome;
+    }
+  }
+  return result;
+}
+
 // Reset in mid-traffic, then load and start at the earliest cycles
 Result case_reset(int z) {
   czf::Rng rng(txtb::named_seed("seed_tx_reset_profile"));
@@ -432,6 +498,7 @@ int main(int argc, char** argv) {
         {"sizes", [] { return case_sizes(kSizesFull); }},
         {"switch", [] { return case_switch(100); }},
         {"disable", case_disable},
+        {"dry_source", case_dry_source},
         {"reset", [] { return case_reset(100); }},
         {"random_sizes", [] { return case_random_sizes(256, 48); }},
         {"random_rates", [] { return case_random_rates(256, 24); }},
@@ -450,6 +517,7 @@ int main(int argc, char** argv) {
         {"sizes", [] { return case_sizes(kSizesLayout); }},
         {"switch", [] { return case_switch(48); }},
         {"disable", case_disable},
+        {"dry_source", case_dry_source},
         {"reset", [] { return case_reset(50); }},
         {"random_sizes", [] { return case_random_sizes(64, 48); }},
         {"random_rates", [] { return case_random_rates(64, 24); }},
@@ -462,7 +530,7 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   for (const auto& [name, run] : cases) {
-    context->errorCount(0);
+    context->errorCount(0); if (getenv("ONLY") && name != getenv("ONLY")) continue;
     Result result;
     try {
       result = run();

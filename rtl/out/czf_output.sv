@@ -37,24 +37,40 @@ module czf_output
   localparam int unsigned ZMAX = CFG.Z_MAX;
   localparam int unsigned GROUP_W = (ZMAX > LINE) ? ZMAX : LINE;
   localparam int unsigned GROUP_BITS_W = $clog2(GROUP_W + 1);
+  localparam int unsigned GROUP_COUNT_W = $clog2(LANES + 1);
   localparam int unsigned ACC_W = 2 * LINE;
   localparam int unsigned FILL_W = $clog2(ACC_W + 1);
-  localparam int unsigned FIFO_DEPTH = 6;
+  localparam int unsigned FIFO_DEPTH = 8;
+  localparam int unsigned FIFO_COUNT_W = $clog2(FIFO_DEPTH + 1);
   localparam int unsigned TAG_W = CFG.TAG_W;
+
+  typedef logic [GROUP_COUNT_W-1:0] blocks_t;
+
+  typedef struct packed {
+    pay_user_t user;
+    cw_event_t event_info;
+  } info_t;
 
   typedef struct packed {
     logic [LINE-1:0] data;
     logic last;
-    pay_user_t user;
-    cw_event_t event_info;
+    info_t info;
   } beat_t;
 
-  typedef enum logic [1:0] {
-    OUT_IDLE,
-    OUT_SETUP,
-    OUT_READ,
-    OUT_DRAIN
+  typedef enum logic {
+    OUT_LOAD,
+    OUT_READ
   } out_state_e;
+
+  // Blocks per read group, as many whole blocks as fit in one group
+  function automatic blocks_t group_size(input logic [Z_W-1:0] z);
+    blocks_t size;
+    size = blocks_t'(1);
+    for (int count = 2; count <= int'(LANES); count++) begin
+      if (32'(z) <= GROUP_W / count) size = blocks_t'(count);
+    end
+    return size;
+  endfunction
 
   out_state_e state;
   logic [TAG_W-1:0] next_tag;
@@ -81,124 +97,82 @@ module czf_output
     end
   end
 
-  // Per-codeword geometry, computed in the setup cycle
-  logic [Z_W-1:0] z;
-  logic [NB_W-1:0] kb;
-  logic [3:0] group_blocks;
-  logic [7:0][GROUP_BITS_W-1:0] multiple;
-  logic [LINE_OFFSET_W-1:0] payload_tail;
-  logic [LINE_COUNT_W-1:0] last_bits;
-  logic [ZMAX-1:0] z_mask;
-
-  // Group position
+  // Issue read groups of the codeword being loaded
   logic [NB_W-1:0] next_block;
   logic [NB_W:0] blocks_left;
-  logic [3:0] issue_blocks;
+  blocks_t group_blocks;
+  blocks_t issue_blocks;
   logic issue;
   logic last_issue;
-
-  // Read pipeline: issue, data, assembled group
-  logic data_valid;
-  logic data_last;
-  logic [LANE_W-1:0] data_rotate;
-  logic [3:0] data_blocks;
-  logic [CORE_W-1:0] data_core;
-  logic group_valid;
-  logic group_last;
-  logic [GROUP_BITS_W-1:0] group_bits;
-  logic [GROUP_W-1:0] group;
-  logic [AW_LEN_W-1:0] skip_left;
-  logic trim_valid;
-  logic trim_last;
-  logic [GROUP_BITS_W-1:0] trim_bits;
-  logic [GROUP_W-1:0] trim;
-
-  // Accumulator and output FIFO
-  logic [ACC_W-1:0] acc;
-  logic [FILL_W-1:0] fill;
-  logic flush_pending;
-  logic fifo_in_valid;
-  logic fifo_in_ready;
-  beat_t fifo_in;
-  logic fifo_out_valid;
-  beat_t fifo_out;
-  logic [$clog2(FIFO_DEPTH+1)-1:0] fifo_count;
-  logic [2:0] in_flight;
   logic room;
 
-  pay_user_t user;
-  cw_event_t event_info;
-
-  // Codeword selection and group issue
-  assign issue_blocks = (blocks_left > (NB_W + 1)'(group_blocks)) ? group_blocks : 4'(blocks_left);
+  assign issue_blocks = (blocks_left > (NB_W + 1)'(group_blocks)) ? group_blocks
+                                                                  : blocks_t'(blocks_left);
   assign last_issue = (blocks_left <= (NB_W + 1)'(group_blocks));
-  assign room = (32'(fifo_count) + 32'(in_flight) + 2) <= FIFO_DEPTH;
   assign issue = (state == OUT_READ) && room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state <= OUT_IDLE;
+      state <= OUT_LOAD;
       next_tag <= '0;
       core_sel <= '0;
       next_block <= '0;
       blocks_left <= '0;
+      group_blocks <= blocks_t'(1);
     end else begin
-      case (state)
-        OUT_IDLE: begin
+      unique case (state)
+        OUT_LOAD: begin
           if (any_match) begin
-            state <= OUT_SETUP;
+            state <= OUT_READ;
+            next_tag <= next_tag + 1'b1;
             core_sel <= match_index;
+            next_block <= '0;
+            blocks_left <= {1'b0, res[match_index].desc.kb};
+            group_blocks <= group_size(res[match_index].desc.z);
           end
-        end
-        OUT_SETUP: begin
-          state <= OUT_READ;
-          next_block <= '0;
-          blocks_left <= {1'b0, kb};
         end
         OUT_READ: begin
           if (issue) begin
             next_block  <= next_block + NB_W'(issue_blocks);
             blocks_left <= blocks_left - (NB_W + 1)'(issue_blocks);
-            if (last_issue) state <= OUT_DRAIN;
+            if (last_issue) state <= OUT_LOAD;
           end
         end
-        OUT_DRAIN: begin
-          if (!data_valid && !group_valid && !trim_valid && !flush_pending) begin
-            state <= OUT_IDLE;
-            next_tag <= next_tag + 1'b1;
-          end
-        end
-        default: state <= OUT_IDLE;
+        default: state <= OUT_LOAD;
       endcase
     end
   end
 
-  // Latch the chosen result and derive its geometry
   always_ff @(posedge clk) begin
-    if (state == OUT_IDLE && any_match) current <= res[match_index];
+    if (state == OUT_LOAD && any_match) current <= res[match_index];
   end
 
-  assign z  = current.desc.z;
-  assign kb = current.desc.kb;
+  // Derive the codeword's geometry and status one cycle after the load. Every
+  // later stage of a read group sees the codeword it was issued for, so the
+  // next codeword can load while the previous one drains.
+  logic [LANES:0][GROUP_BITS_W-1:0] multiple;
+  logic [ZMAX-1:0] z_mask;
+  logic [LINE_OFFSET_W-1:0] payload_tail;
+  info_t info;
+
+  assign payload_tail = LINE_OFFSET_W'(32'(current.desc.kb) * 32'(current.desc.z) -
+                                       32'(current.desc.align_len));
 
   always_ff @(posedge clk) begin
-    if (state == OUT_SETUP) begin
-      for (int i = 0; i < 8; i++) begin
-        multiple[i] <= GROUP_BITS_W'(i * 32'(z));
-      end
-      group_blocks <= 4'd1;
-      for (int i = 2; i <= 8; i++) begin
-        if (i <= int'(LANES) && (i * 32'(z)) <= GROUP_W) group_blocks <= 4'(i);
-      end
-      payload_tail <= LINE_OFFSET_W'(32'(kb) * 32'(z) - 32'(current.desc.align_len));
+    for (int i = 0; i <= int'(LANES); i++) begin
+      multiple[i] <= GROUP_BITS_W'(i * 32'(current.desc.z));
     end
+    for (int t = 0; t < int'(ZMAX); t++) z_mask[t] <= (32'(t) < 32'(current.desc.z));
+    info.user.last_bits <= (payload_tail == '0) ? LINE_COUNT_W'(LINE) : LINE_COUNT_W'(payload_tail);
+    info.user.corrected <= 16'(current.corrected);
+    info.user.iterations <= current.iterations;
+    info.user.uncorrectable <= current.uncorrectable;
+    info.user.cw_index <= current.desc.cw_index;
+    info.event_info.uncorrectable <= current.uncorrectable;
+    info.event_info.iterations <= current.iterations;
+    info.event_info.corrected <= current.corrected;
+    info.event_info.code_bits <= CW_BITS_W'(32'(current.desc.nb) * 32'(current.desc.z));
   end
-
-  for (genvar t = 0; t < ZMAX; t++) begin : g_mask
-    assign z_mask[t] = (32'(t) < 32'(z));
-  end
-
-  assign last_bits = (payload_tail == '0) ? LINE_COUNT_W'(LINE) : LINE_COUNT_W'(payload_tail);
 
   // Read requests, one block per lane
   logic [LANES-1:0][NB_W-1:0] issue_block;
@@ -212,8 +186,8 @@ module czf_output
       obuf_rd[core] = '0;
     end
     if (issue) begin
-      for (int i = 0; i < 8; i++) begin
-        if (i < int'(LANES) && 4'(i) < issue_blocks) begin
+      for (int i = 0; i < int'(LANES); i++) begin
+        if (blocks_t'(i) < issue_blocks) begin
           obuf_rd[core_sel].enable[issue_block[i][LANE_W-1:0]]  = 1'b1;
           obuf_rd[core_sel].address[issue_block[i][LANE_W-1:0]] = issue_block[i][LANE_W+:WORD_W];
         end
@@ -221,12 +195,22 @@ module czf_output
     end
   end
 
+  // Stage D: output buffer data arrives
+  logic data_valid;
+  logic data_first;
+  logic data_last;
+  logic [LANE_W-1:0] data_rotate;
+  blocks_t data_blocks;
+  logic [CORE_W-1:0] data_core;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       data_valid <= 1'b0;
+      data_first <= 1'b0;
       data_last  <= 1'b0;
     end else begin
       data_valid <= issue;
+      data_first <= issue && (next_block == '0);
       data_last  <= issue && last_issue;
     end
   end
@@ -239,7 +223,7 @@ module czf_output
     end
   end
 
-  // Assemble the group: block i of the group lands at bit i*z
+  // Assemble the group, block i of the group at bit i*z
   logic [GROUP_W-1:0] assembled;
   logic [LANES-1:0][ZMAX-1:0] lane_data;
 
@@ -251,18 +235,29 @@ module czf_output
     for (int i = 0; i < int'(LANES); i++) begin
       logic [LANE_W-1:0] lane;
       lane = data_rotate + LANE_W'(i);
-      if (4'(i) < data_blocks) begin
+      if (blocks_t'(i) < data_blocks) begin
         assembled = assembled | (GROUP_W'(lane_data[lane]) << multiple[i]);
       end
     end
   end
 
+  // Stage G: assembled group
+  logic group_valid;
+  logic group_first;
+  logic group_last;
+  logic [GROUP_BITS_W-1:0] group_bits;
+  logic [GROUP_W-1:0] group;
+  logic [AW_LEN_W-1:0] group_align;
+  info_t group_info;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       group_valid <= 1'b0;
+      group_first <= 1'b0;
       group_last  <= 1'b0;
     end else begin
       group_valid <= data_valid;
+      group_first <= data_first;
       group_last  <= data_last;
     end
   end
@@ -270,13 +265,26 @@ module czf_output
   always_ff @(posedge clk) begin
     if (data_valid) begin
       group <= assembled;
-      group_bits <= (data_blocks == 4'd8) ? GROUP_BITS_W'(8 * 32'(z)) : multiple[data_blocks[2:0]];
+      group_bits <= multiple[data_blocks];
+      group_align <= current.desc.align_len;
+      group_info <= info;
     end
   end
 
   // Drop the alignment bits at the head of codeword 0
+  logic [AW_LEN_W-1:0] skip_left;
+  logic [AW_LEN_W-1:0] skip;
   logic [GROUP_BITS_W-1:0] drop;
-  assign drop = (32'(skip_left) < 32'(group_bits)) ? GROUP_BITS_W'(skip_left) : group_bits;
+
+  assign skip = group_first ? group_align : skip_left;
+  assign drop = (32'(skip) < 32'(group_bits)) ? GROUP_BITS_W'(skip) : group_bits;
+
+  // Stage T: trimmed group
+  logic trim_valid;
+  logic trim_last;
+  logic [GROUP_BITS_W-1:0] trim_bits;
+  logic [GROUP_W-1:0] trim;
+  info_t trim_info;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -286,8 +294,7 @@ module czf_output
     end else begin
       trim_valid <= group_valid;
       trim_last  <= group_last;
-      if (state == OUT_SETUP) skip_left <= current.desc.align_len;
-      else if (group_valid) skip_left <= skip_left - AW_LEN_W'(drop);
+      if (group_valid) skip_left <= skip - AW_LEN_W'(drop);
     end
   end
 
@@ -295,44 +302,37 @@ module czf_output
     if (group_valid) begin
       trim <= group >> drop;
       trim_bits <= group_bits - drop;
+      trim_info <= group_info;
     end
   end
 
   // Append to the accumulator and cut 256-bit beats
-  logic [ ACC_W-1:0] acc_next;
+  logic [ACC_W-1:0] acc;
+  logic [FILL_W-1:0] fill;
+  logic flush_pending;
+  logic [ACC_W-1:0] acc_next;
   logic [FILL_W-1:0] fill_next;
+  logic overflow;
+  logic fifo_in_valid;
+  logic fifo_in_ready;
+  beat_t fifo_in;
 
-  assign acc_next = acc | (ACC_W'(trim) << fill);
+  assign acc_next  = acc | (ACC_W'(trim) << fill);
   assign fill_next = fill + FILL_W'(trim_bits);
-
-  assign user.last_bits = last_bits;
-  assign user.corrected = 16'(current.corrected);
-  assign user.iterations = current.iterations;
-  assign user.uncorrectable = current.uncorrectable;
-  assign user.cw_index = current.desc.cw_index;
-  assign event_info.uncorrectable = current.uncorrectable;
-  assign event_info.iterations = current.iterations;
-  assign event_info.corrected = current.corrected;
-  assign event_info.code_bits = CW_BITS_W'(32'(current.desc.nb) * 32'(z));
+  assign overflow  = (32'(fill_next) > LINE) || (32'(fill_next) == LINE && !trim_last);
 
   always_comb begin
     fifo_in_valid = 1'b0;
     fifo_in = '0;
-    fifo_in.user = user;
-    fifo_in.event_info = event_info;
+    fifo_in.info = trim_info;
     if (flush_pending) begin
       fifo_in_valid = 1'b1;
       fifo_in.data  = acc[LINE-1:0];
       fifo_in.last  = 1'b1;
-    end else if (trim_valid) begin
-      if (32'(fill_next) > LINE || (32'(fill_next) == LINE && !trim_last)) begin
-        fifo_in_valid = 1'b1;
-        fifo_in.data  = acc_next[LINE-1:0];
-      end else if (trim_last) begin
-        fifo_in_valid = 1'b1;
-        fifo_in.data  = acc_next[LINE-1:0];
-        fifo_in.last  = 1'b1;
-      end
+    end else if (trim_valid && (overflow || trim_last)) begin
+      fifo_in_valid = 1'b1;
+      fifo_in.data  = acc_next[LINE-1:0];
+      fifo_in.last  = !overflow;
     end
   end
 
@@ -346,7 +346,7 @@ module czf_output
       fill <= '0;
       flush_pending <= 1'b0;
     end else if (trim_valid) begin
-      if (32'(fill_next) > LINE || (32'(fill_next) == LINE && !trim_last)) begin
+      if (overflow) begin
         acc <= acc_next >> LINE;
         fill <= fill_next - FILL_W'(LINE);
         flush_pending <= trim_last;
@@ -360,11 +360,24 @@ module czf_output
     end
   end
 
-  // Reads in flight towards the FIFO, so issue never overruns it
+  // Reserve FIFO space at issue, two beats for a codeword's last group
+  logic [FIFO_COUNT_W-1:0] fifo_count;
+  logic [FIFO_COUNT_W-1:0] reserved;
+  logic [FIFO_COUNT_W-1:0] reserve_add;
+  logic [FIFO_COUNT_W-1:0] reserve_sub;
+
+  assign room = (32'(fifo_count) + 32'(reserved) + 2) <= FIFO_DEPTH;
+  assign reserve_add = issue ? (last_issue ? FIFO_COUNT_W'(2) : FIFO_COUNT_W'(1)) : '0;
+  assign reserve_sub = FIFO_COUNT_W'(trim_valid) + FIFO_COUNT_W'(trim_valid && trim_last &&
+      !overflow) + FIFO_COUNT_W'(flush_pending);
+
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) in_flight <= '0;
-    else in_flight <= in_flight + 3'(issue) - 3'(trim_valid);
+    if (!rst_n) reserved <= '0;
+    else reserved <= reserved + reserve_add - reserve_sub;
   end
+
+  logic  fifo_out_valid;
+  beat_t fifo_out;
 
   czf_fifo #(
       .data_t(beat_t),
@@ -384,9 +397,9 @@ module czf_output
   assign m_axis_pay_tvalid = fifo_out_valid;
   assign m_axis_pay_tdata = fifo_out.data;
   assign m_axis_pay_tlast = fifo_out.last;
-  assign m_axis_pay_tuser = fifo_out.user;
+  assign m_axis_pay_tuser = fifo_out.info.user;
   assign cw_event_valid = fifo_out_valid && m_axis_pay_tready && fifo_out.last;
-  assign cw_event = fifo_out.event_info;
+  assign cw_event = fifo_out.info.event_info;
 
   // Release the core once its last group has been read
   always_comb begin
@@ -398,13 +411,18 @@ module czf_output
   // FIFO never refuses a beat
   assert property (@(posedge clk) disable iff (!rst_n) fifo_in_valid |-> fifo_in_ready)
   else $error("czf_output: beat lost at a full FIFO");
-
-  // Reads only from a core holding a result
-  assert property (@(posedge clk) disable iff (!rst_n) issue |-> res_valid[core_sel]);
-
-  // The streamed result stays put
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == OUT_READ) |-> res[core_sel].desc.tag == next_tag);
+      32'(fifo_count) + 32'(reserved) <= FIFO_DEPTH)
+  else $error("czf_output: FIFO space reserved twice");
+
+  // A flush never meets the next codeword's first group
+  assert property (@(posedge clk) disable iff (!rst_n) flush_pending |-> !trim_valid)
+  else $error("czf_output: flush collides with a group");
+
+  // Reads only from the core holding the loaded result
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue |-> res_valid[core_sel] && (res[core_sel].desc.tag == current.desc.tag))
+  else $error("czf_output: read from a core without the loaded result");
 
   // Output holds while stalled
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -412,6 +430,8 @@ module czf_output
       m_axis_pay_tdata
   ) && $stable(
       m_axis_pay_tlast
+  ) && $stable(
+      m_axis_pay_tuser
   ));
 `endif
 

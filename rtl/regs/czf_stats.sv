@@ -77,11 +77,25 @@ module czf_stats
     end
   end
 
-  // Count from zero after a clear. The registered event belongs to the cycle
-  // before the clear, so it is kept, and one arriving with the clear follows it.
+  // Delay the snapshot and the clear by the same stage as the events. An event
+  // in the cycle of the command then lands after it and an earlier one before.
+  logic snapshot_q;
+  logic clear_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snapshot_q <= 1'b0;
+      clear_q <= 1'b0;
+    end else begin
+      snapshot_q <= snapshot;
+      clear_q <= clear;
+    end
+  end
+
+  // Count from zero after a clear
   counters_t start;
 
-  assign start = clear ? '0 : count;
+  assign start = clear_q ? '0 : count;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -108,7 +122,7 @@ module czf_stats
   // Copy to the shadows, before a same-cycle clear
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) shadow <= '0;
-    else if (snapshot) shadow <= count;
+    else if (snapshot_q) shadow <= count;
   end
 
   // Read the shadows

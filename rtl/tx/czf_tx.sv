@@ -33,6 +33,7 @@ module czf_tx
   logic framer_busy;
   logic encoder_busy;
   logic gearbox_busy;
+  logic framer_stopped;
 
   logic slot_valid;
   logic slot_ready;
@@ -65,6 +66,8 @@ module czf_tx
       .slot_ready(slot_ready),
       .slot(slot)
   );
+
+  assign framer_stopped = seq_idle || seq_held;
 
   // Every slot goes to the encoder and to the line queue in the same cycle
   assign slot_ready = enc_slot_ready && gbx_slot_ready;
@@ -104,6 +107,7 @@ module czf_tx
       .bank_valid(bank_valid),
       .bank(bank),
       .bank_release(bank_release),
+      .flush(framer_stopped),
       .busy(gearbox_busy),
       .m_axis_txc_tvalid(m_axis_txc_tvalid),
       .m_axis_txc_tready(m_axis_txc_tready),

@@ -70,6 +70,7 @@ module czf_tx_framer
     pos_t pay_first;
     pos_t run2_pay_lo;
     pos_t pay_cnt;
+    logic run2_sf;
     logic stop;
   } plan_t;
 
@@ -126,6 +127,11 @@ module czf_tx_framer
   logic plan_v;
   logic plan_take;
   logic seq_step;
+  logic cancel;
+  logic cancel_stop;
+  logic cancel_emit;
+  pos_t cancel_start;
+  plan_t cancel_plan;
 
   logic cw_done;
   logic same_beat;
@@ -310,6 +316,7 @@ module czf_tx_framer
             plan_d.aw_base = '0;
             plan_d.sf_start = 1'b1;
             plan_d.sf_offset = next_start;
+            plan_d.run2_sf = 1'b1;
           end
         end
       end else if (!ctrl.tx_enable) begin
@@ -359,6 +366,9 @@ module czf_tx_framer
       first_q <= 1'b0;
       tail_flush_q <= 1'b0;
       aw_left_q <= '0;
+    end else if (cancel) begin
+      mode_q  <= cancel_stop ? SEQ_IDLE : SEQ_HELD;
+      start_q <= cancel_stop ? '0 : cancel_start;
     end else if (seq_step) begin
       mode_q <= mode_d;
       cw_q <= cw_d;
@@ -376,6 +386,8 @@ module czf_tx_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_v <= 1'b0;
+    end else if (cancel) begin
+      plan_v <= cancel_emit;
     end else if (plan_emit && seq_step) begin
       plan_v <= 1'b1;
     end else if (plan_take) begin
@@ -384,7 +396,8 @@ module czf_tx_framer
   end
 
   always_ff @(posedge clk) begin
-    if (plan_emit && seq_step) plan_q <= plan_out;
+    if (cancel) plan_q <= cancel_plan;
+    else if (plan_emit && seq_step) plan_q <= plan_out;
   end
 
   // Payload input queue
@@ -435,6 +448,45 @@ module czf_tx_framer
   assign avail = ((plan_q.pay_cnt == '0) || win_v[0]) && (!need_next || win_v[1]);
   assign f1_fire = plan_v && avail && (!f2_v || slot_ready);
   assign plan_take = f1_fire;
+
+  // A superframe whose first piece still waits for payload has not started, so
+  // a stop or a switch takes effect there instead of waiting for the source. A
+  // piece that only starts the superframe is swapped for the one that would
+  // have closed the previous superframe, and a piece that joined the start to
+  // the previous superframe's end loses its second run. A stop always leaves a
+  // piece, to drop a partly used payload beat.
+  logic cancel_alone;
+  logic cancel_joined;
+
+  assign cancel_alone = plan_q.sf_start && plan_q.sys_first && !plan_q.run2_sf;
+  assign cancel_joined = plan_q.run2_sf;
+  assign cancel = plan_v && !avail && (cancel_alone || cancel_joined) && (!ctrl.tx_enable || hold);
+  assign cancel_stop = !ctrl.tx_enable;
+  assign cancel_emit = cancel_stop || cancel_joined || plan_q.has_pre;
+  assign cancel_start = cancel_joined ? plan_q.run2_lo : plan_q.sys_lo;
+
+  always_comb begin
+    if (cancel_joined) begin
+      cancel_plan = plan_q;
+      cancel_plan.has_run2 = 1'b0;
+      cancel_plan.run2_sf = 1'b0;
+      cancel_plan.run2_lo = '0;
+      cancel_plan.run2_pay_lo = '0;
+      cancel_plan.pay_cnt = plan_q.pay_first;
+      cancel_plan.aw_lo = '0;
+      cancel_plan.aw_cnt = '0;
+      cancel_plan.aw_base = '0;
+      cancel_plan.sf_start = 1'b0;
+      cancel_plan.sf_offset = '0;
+    end else begin
+      cancel_plan = '0;
+      cancel_plan.has_pre = plan_q.has_pre;
+    end
+    cancel_plan.hi = cancel_start;
+    cancel_plan.suf_hi = cancel_start;
+    cancel_plan.beat_end = cancel_stop && (cancel_start != '0);
+    cancel_plan.stop = cancel_stop;
+  end
 
   // Consume payload and refill the window
   always_comb begin
@@ -572,7 +624,7 @@ module czf_tx_framer
   assign unused_fields = ^{ctrl.rx_enable, ctrl.tolerance, ctrl.presync, ctrl.loss, hdr.mb,
                            hdr.iter_limit, hdr.offset, hdr.order, hdr.weight, fifo_count,
                            f2_plan.aw_cnt, f2_plan.aw_base, f2_plan.pay_cnt, f2_plan.stop,
-                           f2_plan.pay_lo, f2_plan.pay_first, f2_plan.run2_pay_lo};
+                           f2_plan.pay_lo, f2_plan.pay_first, f2_plan.run2_pay_lo, f2_plan.run2_sf};
 
 `ifndef SYNTHESIS
   // Handshakes
@@ -592,6 +644,10 @@ module czf_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n)
       mode_q == SEQ_SYS |-> sys_end_q > span_t'(start_q) && par_end_q > sys_end_q)
   else $error("czf_tx_framer: codeword bounds out of order");
+
+  // A cancelled piece never races the sequencer
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !seq_step && !f1_fire)
+  else $error("czf_tx_framer: piece cancelled while the sequencer moves");
 `endif
 
 endmodule

@@ -8,7 +8,8 @@ module czf_tx_gearbox
     parameter type hdr_t = czf_code_hdr_t,
     parameter type slot_t = czf_tx_slot_t,
     parameter type txc_user_t = czf_txc_user_t,
-    parameter int unsigned FIFO_DEPTH = 8
+    parameter int unsigned FIFO_DEPTH = 8,
+    parameter int unsigned PRIME_DEPTH = 7
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,6 +24,7 @@ module czf_tx_gearbox
     input  logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank,
     output logic [1:0]                                bank_release,
 
+    input  logic flush,
     output logic busy,
 
     output logic                       m_axis_txc_tvalid,
@@ -102,6 +104,14 @@ module czf_tx_gearbox
       .count(fifo_count)
   );
 
+  // Hold a fresh line until the queue covers the encoder latency. The first
+  // codeword's parity then arrives in time and the line does not pause at it.
+  // A framer that has stopped sends nothing more, so its pieces go at once.
+  logic primed;
+  logic prime_ok;
+
+  assign prime_ok = primed || flush || (32'(fifo_count) >= PRIME_DEPTH) || (bank_valid != '0);
+
   // Choose the parity piece and the blocks that fall into it
   logic g_adv;
   logic pre_done;
@@ -156,7 +166,7 @@ module czf_tx_gearbox
     head_hi = off_t'({1'b0, head.suf_hi});
     if (both) bank_ok = bank_valid[bank_sel] && bank_valid[!bank_sel];
     else bank_ok = bank_valid[bank_sel];
-    g1_fire = head_valid && g_adv && (!use_parity || bank_ok);
+    g1_fire = head_valid && prime_ok && g_adv && (!use_parity || bank_ok);
 
     for (int i = 0; i < MULTIPLES; i++) begin
       pos_mul[i]  = base_off + zmul_q[i];
@@ -205,6 +215,12 @@ module czf_tx_gearbox
   end
 
   assign head_ready = g1_fire && last_op;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) primed <= 1'b0;
+    else if (g1_fire) primed <= 1'b1;
+    else if (!head_valid && !pre_done) primed <= 1'b0;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -306,8 +322,7 @@ module czf_tx_gearbox
   // Fields used by the framer and the encoder only
   logic unused_fields;
   assign unused_fields = ^{hdr.nb, hdr.kb, hdr.iter_limit, hdr.offset, hdr.order, hdr.weight,
-                           head.sys_first, head.sys_last, head.run2_lo, head.has_run2,
-                           fifo_count};
+                           head.sys_first, head.sys_last, head.run2_lo, head.has_run2};
 
 `ifndef SYNTHESIS
   // Line handshake
@@ -326,6 +341,10 @@ module czf_tx_gearbox
   assert property (@(posedge clk) disable iff (!rst_n)
       g1_fire && use_parity |-> bank_valid[bank_sel] && (!both || bank_valid[!bank_sel]))
   else $error("czf_tx_gearbox: parity placed from a stale bank");
+
+  // Priming never waits on a full queue
+  assert property (@(posedge clk) disable iff (!rst_n) !prime_ok |-> 32'(fifo_count) < FIFO_DEPTH)
+  else $error("czf_tx_gearbox: line held with a full queue");
 
   // Placed pieces never overlap the systematic bits or each other
   for (genvar i = 0; i < PLACERS; i++) begin : g_check_place

@@ -1,0 +1,511 @@
+// Receive framer testbench
+
+#include <algorithm>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <deque>
+#include <string>
+
+#include "framer_bench.h"
+
+namespace framer_tb {
+namespace {
+
+struct Tally {
+  int passed = 0;
+  int failed = 0;
+};
+
+void report(Tally& tally, Bench& bench, const std::string& name, bool ok, const std::string& detail) {
+  // A failed assertion prints its own message and fails the case
+  bool assertion = Verilated::threadContextp()->gotError();
+  Verilated::threadContextp()->gotError(false);
+  ok = ok && bench.errors().empty() && !bench.watchdog() && !assertion;
+  std::printf("%s %s: %s\n", ok ? "PASS" : "FAIL", name.c_str(), detail.c_str());
+  for (const auto& error : bench.errors()) std::printf("  %s\n", error.c_str());
+  if (assertion) std::printf("  assertion failed in the RTL\n");
+  if (bench.watchdog()) std::printf("  cycle watchdog expired after %ld cycles\n", kWatchdogCycles);
+  std::fflush(stdout);
+  (ok ? tally.passed : tally.failed)++;
+  bench.clear_errors();
+}
+
+czf::FramerSettings settings(int aw_len, int tolerance, int presync, int loss, uint64_t seed) {
+  czf::FramerSettings framer = czf::default_framer_settings();
+  framer.aw_len = aw_len;
+  framer.tolerance = tolerance;
+  framer.presync = presync;
+  framer.loss = loss;
+  if (seed != 0) {
+    czf::Rng rng(seed);
+    for (auto& bit : framer.aw) bit = static_cast<uint8_t>(rng.bit());
+  }
+  return framer;
+}
+
+// Lock from every bit offset, with the word straddling the beat boundary at the high offsets
+void case_offsets(Bench& bench, Tally& tally, int aw_len, const czf::Profile& profile) {
+  std::string name = "offsets_aw" + std::to_string(aw_len);
+  czf::FramerSettings framer = settings(aw_len, aw_len == 32 ? 2 : 8, 2, 4, seed_of("seed_" + name + "_word"));
+  czf::Rng rng(seed_of("seed_" + name));
+  int bad = 0;
+  long superframes = 0;
+  for (int offset = 0; offset < kBeat; offset++) {
+    bench.configure(profile, framer);
+    Line line(profile, framer, rng.next());
+    line.skip_bits(offset + kBeat * static_cast<int>(rng.next() % 2));
+    bench.set_stall(offset % 4 == 0 ? 0.0 : 0.3);
+    bench.set_gap(offset % 8 == 1 ? 0.2 : 0.0);
+    bench.start(&line);
+    bool ok = bench.run_until([&] { return bench.model_superframes() >= 3; }, 20000);
+    ok = ok && bench.drain();
+    superframes += bench.delivered();
+    ok = ok && bench.delivered() >= 3 && bench.rtl_locks() == 1;
+    ok = bench.stop() && ok;
+    if (!ok || !bench.errors().empty()) {
+      if (bad++ == 0) bench.fail("first failure at offset " + std::to_string(offset));
+    }
+  }
+  bench.set_gap(0);
+  bench.set_stall(0);
+  report(tally, bench, name, bad == 0,
+         std::to_string(kBeat - bad) + " of 256 offsets locked and matched the model, " + std::to_string(superframes) +
+             " superframes");
+}
+
+// Superframe length not a multiple of the beat, long run with stalls and errors
+void case_z17(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(17, 4, 12);
+  czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_z17"));
+  line.skip_bits(77);
+  line.set_error_rate(1e-2);
+  bench.set_stall(0.25);
+  bench.set_gap(0.05);
+  bench.start(&line);
+  bool ok = bench.run_until([&] { return bench.model_superframes() >= 200; }, 400000);
+  ok = ok && bench.drain();
+  long delivered = bench.delivered();
+  ok = bench.stop() && ok;
+  bench.set_stall(0);
+  bench.set_gap(0);
+  report(tally, bench, "z17_stream", ok && delivered >= 200,
+         std::to_string(delivered) + " superframes of 8 x 204 bits matched the model");
+}
+
+// Misses, losses, presync misses and false hunt matches at a high sign error rate
+void case_stress(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(40, 4, 16);
+  czf::FramerSettings framer = settings(64, 8, 2, 3, 0);
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_stress"));
+  line.skip_bits(500);
+  line.set_error_rate(0.12);
+  bench.set_stall(0.2);
+  bench.set_gap(0.1);
+  bench.start(&line);
+  bool ok = bench.run_until([&] { return line.superframes() >= 400; }, 1000000);
+  ok = ok && bench.drain();
+  long locks = bench.model()->lock_count();
+  long losses = bench.model()->loss_count();
+  bool counts = bench.rtl_locks() == locks && bench.rtl_losses() == losses && losses >= 3;
+  if (!counts) {
+    bench.fail("locks " + std::to_string(bench.rtl_locks()) + "/" + std::to_string(locks) + ", losses " +
+               std::to_string(bench.rtl_losses()) + "/" + std::to_string(losses));
+  }
+  long delivered = bench.delivered();
+  ok = bench.stop() && ok;
+  bench.set_stall(0);
+  bench.set_gap(0);
+  report(tally, bench, "stress_ber_12e-2", ok && counts,
+         std::to_string(locks) + " locks, " + std::to_string(losses) + " losses, " + std::to_string(delivered) +
+             " superframes matched");
+}
+
+// Loss after the programmed misses, presync miss, and re-hunt
+void case_loss(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(40, 4, 16);
+  czf::FramerSettings framer = settings(48, 4, 3, 3, seed_of("seed_framer_loss_word"));
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_loss"));
+  line.skip_bits(131);
+  // Two misses stay in lock, three lose it, and a presync miss returns to hunt
+  for (long s : {6L, 7L, 12L, 13L, 14L, 18L}) line.corrupt(s);
+  bench.set_stall(0.2);
+  bench.start(&line);
+  bool ok = bench.run_until([&] { return line.superframes() >= 30; }, 400000);
+  ok = ok && bench.drain();
+  long locks = bench.model()->lock_count();
+  long losses = bench.model()->loss_count();
+  bool counts = bench.rtl_locks() == locks && bench.rtl_losses() == losses && losses == 1 && locks >= 2;
+  if (!counts) {
+    bench.fail("locks " + std::to_string(bench.rtl_locks()) + "/" + std::to_string(locks) + ", losses " +
+               std::to_string(bench.rtl_losses()) + "/" + std::to_string(losses));
+  }
+  long delivered = bench.delivered();
+  ok = bench.stop() && ok;
+  bench.set_stall(0);
+  report(tally, bench, "loss_rehunt", ok && counts,
+         std::to_string(locks) + " locks, " + std::to_string(losses) + " loss, " + std::to_string(delivered) +
+             " superframes matched");
+}
+
+// Lock time and lock holding at a sign error rate of 2e-2 on the default code's geometry
+void case_ber(Bench& bench, Tally& tally, int hold_superframes) {
+  czf::Profile profile = geometry(256, 8, 40);
+  czf::FramerSettings framer = czf::default_framer_settings();
+  double rate = 2e-2;
+  czf::Rng rng(seed_of("seed_framer_ber_offsets"));
+
+  // Lock from random offsets
+  double worst = 0;
+  bool ok = true;
+  int trials = 16;
+  for (int trial = 0; trial < trials && ok; trial++) {
+    bench.configure(profile, framer);
+    Line line(profile, framer, rng.next());
+    int skip = static_cast<int>(rng.next() % (8 * profile.n()));
+    line.skip_bits(skip);
+    line.set_error_rate(rate);
+    bench.start(&line);
+    ok = bench.run_until([&] { return bench.rtl_locks() > 0; }, 8 * 320 * 8);
+    // Beats taken since the start, which includes the few still in the pipeline at lock
+    double superframes = static_cast<double>(bench.lock_beats()) * kBeat / (8.0 * profile.n());
+    worst = std::max(worst, superframes);
+    ok = bench.stop() && ok;
+  }
+  bool met = ok && worst <= 4.0;
+  std::printf("TARGET framer_lock_time: measured %.2f superframes (requirement 4) %s\n", worst, met ? "PASS" : "MISS");
+  report(tally, bench, "lock_ber_2e-2", met,
+         "worst of " + std::to_string(trials) + " random offsets, line counted from the first beat taken");
+
+  // Hold lock
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_ber_hold"));
+  line.skip_bits(1000);
+  line.set_error_rate(rate);
+  bench.set_stall(0.1);
+  bench.start(&line);
+  bool held = bench.run_until([&] { return bench.model_superframes() >= hold_superframes; },
+                              static_cast<long>(hold_superframes + 8) * 400);
+  held = held && bench.drain();
+  long losses = bench.rtl_losses();
+  long delivered = bench.delivered();
+  held = bench.stop() && held;
+  bench.set_stall(0);
+  bool kept = held && losses == 0 && bench.model()->loss_count() == 0;
+  // Fewer than 1,000 superframes does not meet the requirement, whatever the loss count
+  bool kept_long = kept && delivered >= 1000;
+  std::printf("TARGET framer_false_loss: measured %ld losses in %ld superframes (requirement 0 in 1000) %s\n", losses,
+              delivered, kept_long ? "PASS" : "MISS");
+  report(tally, bench, "hold_ber_2e-2", kept_long, std::to_string(delivered) + " superframes matched, no loss");
+}
+
+// Disable in lock stops at a superframe boundary, in hunt at once
+void case_disable(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(64, 4, 10);
+  czf::FramerSettings framer = settings(64, 6, 2, 4, 0);
+  czf::Rng rng(seed_of("seed_framer_disable"));
+  bool ok = true;
+  for (int trial = 0; trial < 20 && ok; trial++) {
+    bench.configure(profile, framer);
+    Line line(profile, framer, rng.next());
+    line.skip_bits(static_cast<int>(rng.next() % 4000));
+    bench.set_stall(0.3);
+    bench.start(&line);
+    ok = bench.run_until([&] { return bench.dut()->rx_state == kLock; }, 20000);
+    bench.run(static_cast<long>(rng.next() % 200));
+    // Stop, with every superframe delivered whole and matched
+    ok = bench.stop() && ok;
+    ok = ok && bench.dut()->rx_state == kOff && !bench.dut()->beat_valid;
+    bench.run(20);
+    ok = ok && bench.dut()->rx_idle && !bench.dut()->beat_valid;
+  }
+  report(tally, bench, "disable_lock", ok, "20 stops in lock, every delivered superframe whole and matched");
+
+  // Go off on the next cycle in hunt
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_disable_hunt"));
+  bench.start(&line);
+  bench.run(3);
+  bool hunting = bench.dut()->rx_state == kHunt;
+  bench.dut()->rx_enable = 0;
+  bench.tick();
+  bool off = bench.dut()->rx_state == kOff;
+  bench.run(20);
+  off = off && bench.dut()->rx_idle && bench.dut()->s_axis_llr_tready;
+  // It starts again from scratch
+  bench.start(&line);
+  bool relock = bench.run_until([&] { return bench.model_superframes() >= 2; }, 40000) && bench.drain();
+  relock = bench.stop() && relock;
+  report(tally, bench, "disable_hunt", hunting && off && relock, "off in one cycle, idle, then relocked");
+}
+
+// Hold at a boundary and resume with nothing lost
+void case_hold(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(48, 4, 8);
+  czf::FramerSettings framer = settings(40, 5, 1, 2, 0);
+  czf::Rng rng(seed_of("seed_framer_hold"));
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_hold_line"));
+  line.skip_bits(200);
+  bench.set_stall(0.2);
+  bench.start(&line);
+  bool ok = bench.run_until([&] { return bench.dut()->rx_state == kLock; }, 20000);
+  int holds = 0;
+  for (int i = 0; i < 10 && ok; i++) {
+    bench.run(static_cast<long>(rng.next() % 300));
+    bench.dut()->rx_hold = 1;
+    ok = bench.run_until([&] { return bench.dut()->rx_held; }, 5000);
+    ok = ok && bench.dut()->rx_state == kLock;
+    bench.run(static_cast<long>(rng.next() % 50));
+    ok = ok && bench.dut()->rx_held && !bench.dut()->beat_valid;
+    bench.dut()->rx_hold = 0;
+    bench.tick();
+    bench.tick();
+    ok = ok && !bench.dut()->rx_held;
+    holds++;
+  }
+  ok = ok && bench.run_until([&] { return bench.model_superframes() >= 40; }, 100000) && bench.drain();
+  long delivered = bench.delivered();
+  ok = bench.stop() && ok;
+
+  // Hold in hunt, with no lock while held
+  bench.configure(profile, framer);
+  Line hunt_line(profile, framer, seed_of("seed_framer_hold_hunt"));
+  bench.start(&hunt_line);
+  bench.set_compare(false);
+  bench.run(4);
+  bench.dut()->rx_hold = 1;
+  bool hunt_held = bench.run_until([&] { return bench.dut()->rx_held; }, 100);
+  long locks = bench.rtl_locks();
+  bench.run(2000);
+  hunt_held = hunt_held && bench.rtl_locks() == locks && bench.dut()->rx_state == kHunt;
+  // The model would have hunted through the hold, so only the lock is checked here
+  bench.dut()->rx_hold = 0;
+  bool relocked = bench.run_until([&] { return bench.rtl_locks() > locks; }, 20000);
+  bench.set_stall(0);
+  relocked = bench.stop() && relocked;
+  bench.set_compare(true);
+  report(tally, bench, "hold_switch", ok && hunt_held && relocked,
+         std::to_string(holds) + " holds in lock, " + std::to_string(delivered) +
+             " superframes matched; hold in hunt kept hunting");
+}
+
+// Switch the profile in lock and go on in lock from the held boundary
+void case_switch(Bench& bench, Tally& tally) {
+  czf::Profile old_profile = geometry(64, 4, 16);
+  czf::Profile new_profile = geometry(40, 4, 12);
+  czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
+  const long boundary_index = 8;
+  const long after = 24;
+  long old_frame = 8L * old_profile.n();
+
+  bench.configure(old_profile, framer);
+  Line line(old_profile, framer, seed_of("seed_framer_switch"));
+  line.skip_bits(300);
+  line.switch_at(boundary_index, new_profile);
+  line.prepare(boundary_index + after + 4);
+
+  // Model the new profile, led in by superframes of its own
+  czf::RxFramer model(new_profile, framer);
+  Line lead_in(new_profile, framer, seed_of("seed_framer_switch_lead_in"));
+  czf::Llrs stream;
+  lead_in.prepare(framer.presync + 1);
+  long lead_bits = (framer.presync + 1) * 8L * new_profile.n();
+  while (static_cast<long>(stream.size()) < lead_bits) {
+    czf::Llrs beat = lead_in.next_beat();
+    stream.insert(stream.end(), beat.begin(), beat.end());
+  }
+  stream.resize(lead_bits);
+  stream.insert(stream.end(), line.tail().begin(), line.tail().end());
+  for (size_t at = 0; at + kBeat <= stream.size(); at += kBeat) {
+    model.push_beat(czf::Llrs(stream.begin() + at, stream.begin() + at + kBeat));
+  }
+  std::deque<czf::RxSuperframe> expected(model.delivered().begin(), model.delivered().end());
+  bool ok = expected.size() > static_cast<size_t>(after);
+  if (ok) expected.pop_front();
+
+  // Hold once the check before the boundary is well past
+  bench.set_stall(0.2);
+  bench.start(&line);
+  long hold_bit = line.skipped() + (boundary_index - 1) * old_frame + 16 * kBeat;
+  ok = ok && bench.run_until([&] { return line.bits_sent() >= hold_bit; }, 100000);
+  ok = ok && bench.dut()->rx_state == kLock;
+  bench.dut()->rx_hold = 1;
+  ok = ok && bench.run_until([&] { return bench.dut()->rx_held; }, 20000);
+  long before = bench.delivered();
+  ok = ok && bench.dut()->rx_state == kLock;
+
+  // Load the new profile and release
+  bench.detach_model();
+  bench.configure(new_profile, framer);
+  bench.set_expected(expected);
+  bench.run(10);
+  bench.dut()->rx_hold = 0;
+  ok = ok && bench.run_until([&] { return bench.delivered() >= before + after; }, 200000);
+  long locks = bench.rtl_locks();
+  long losses = bench.rtl_losses();
+  ok = bench.stop() && ok;
+  bench.set_stall(0);
+  ok = ok && locks == 1 && losses == 0;
+  report(tally, bench, "switch_in_lock", ok,
+         std::to_string(before) + " superframes of 8 x 1024 bits, then " + std::to_string(after) +
+             " of 8 x 480 bits from the held boundary, all matched, lock kept");
+}
+
+// Reset with traffic running and a transfer in the first cycle after
+void case_reset(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(32, 4, 12);
+  czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
+  czf::Rng rng(seed_of("seed_framer_reset"));
+  bool ok = true;
+  for (int trial = 0; trial < 8 && ok; trial++) {
+    bench.configure(profile, framer);
+    Line line(profile, framer, rng.next());
+    line.skip_bits(static_cast<int>(rng.next() % 3000));
+    bench.set_stall(0.3);
+    bench.start(&line);
+    ok = bench.run_until([&] { return bench.delivered() >= 1; }, 40000);
+    bench.run(static_cast<long>(rng.next() % 100));
+    bench.pulse_reset(3);
+    bench.clear_errors();
+
+    // Take a beat in the first cycle after reset
+    bench.dut()->clk = 0;
+    bench.dut()->eval();
+    ok = ok && bench.dut()->s_axis_llr_tready && bench.dut()->rx_state == kOff && !bench.dut()->beat_valid;
+    Line fresh(profile, framer, rng.next());
+    fresh.skip_bits(static_cast<int>(rng.next() % 3000));
+    bench.start(&fresh);
+    long taken = bench.taken_total();
+    bench.tick();
+    ok = ok && bench.taken_total() == taken + 1;
+    ok = ok && bench.run_until([&] { return bench.model_superframes() >= 3; }, 40000) && bench.drain();
+    ok = bench.stop() && ok;
+  }
+  bench.set_stall(0);
+  report(tally, bench, "reset_traffic", ok, "8 resets in lock, transfer in the first cycle after, relocked");
+}
+
+// Stop the input right after a superframe, which must still come out
+void case_flush(Bench& bench, Tally& tally) {
+  czf::Rng rng(seed_of("seed_framer_flush"));
+  bool ok = true;
+  int stuck = 0;
+  int crossing = 0;
+  int trials = 0;
+  for (int z : {64, 17, 40}) {
+    czf::Profile profile = geometry(z, 4, 16);
+    czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
+    for (int trial = 0; trial < 8 && ok; trial++) {
+      bench.configure(profile, framer);
+      Line line(profile, framer, rng.next());
+      line.skip_bits(z == 64 ? 0 : static_cast<int>(rng.next() % 256));
+      bench.set_stall(0.2);
+      bench.start(&line);
+      // Stop right after the beat that holds the end of a delivered superframe
+      long frame = 8L * profile.n();
+      long end = line.skipped() + (framer.presync + 2 + trial % 3) * frame;
+      ok = bench.run_until([&] { return line.bits_sent() >= end; }, 100000);
+      bench.set_feed(false);
+      bench.run(300);
+      long want = bench.model_superframes();
+
+      // Count the stops where the next alignment word crosses into the missing beat
+      long start_bit = (bench.last_first_beat() + bench.dropped_at_start()) * kBeat;
+      long index = (start_bit + kBeat - 1 - line.skipped()) / frame;
+      long boundary = line.skipped() + (index + 1) * frame;
+      if (boundary >= line.bits_sent() - kBeat && boundary % kBeat + framer.aw_len > kBeat) crossing++;
+      if (bench.delivered() != want) {
+        stuck++;
+        bench.fail("Z = " + std::to_string(z) + ": " + std::to_string(bench.delivered()) + " superframes out of " +
+                   std::to_string(want) + " after the input stopped");
+      }
+      bench.set_feed(true);
+      ok = ok && bench.drain() && bench.stop();
+      trials++;
+    }
+  }
+  bench.set_stall(0);
+  report(tally, bench, "flush_tail", ok && stuck == 0,
+         std::to_string(trials) + " stops of the input in lock, every superframe out without more input, " +
+             std::to_string(crossing) + " with the next alignment word cut off");
+}
+
+// Framer into the dispatcher, every committed codeword against the model
+void case_dispatch(Bench& bench, Tally& tally, const std::string& name, const czf::Profile& profile, long spread,
+                   long free_spread, long codewords, double min_rate) {
+  czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
+  bench.configure(profile, framer);
+  bench.set_dispatch(true, spread, free_spread);
+  Line line(profile, framer, seed_of("seed_" + name));
+  line.skip_bits(99);
+  bench.start(&line);
+  bool ok = bench.run_until([&] { return bench.dut()->rx_state == kLock; }, 400000);
+  long cycles_start = bench.cycles();
+  long beats_start = bench.beats_taken();
+  ok = ok && bench.run_until([&] { return bench.committed() >= codewords; }, 2000000);
+  double rate = static_cast<double>(bench.beats_taken() - beats_start) / static_cast<double>(bench.cycles() - cycles_start);
+  long matched = bench.matched();
+  ok = ok && matched >= codewords - 8;
+  ok = bench.stop() && ok;
+  bench.run(200);
+  ok = ok && bench.dut()->dispatch_idle;
+  char detail[200];
+  std::snprintf(detail, sizeof detail,
+                "%ld codewords of Z = %d, nb = %d matched, %ld core choices checked, %.3f line beats per cycle", matched,
+                profile.z, profile.nb, bench.choices(), rate);
+  bench.set_dispatch(false, 100, 20);
+  // The realigner spends one extra cycle per codeword when n is not a multiple of 256
+  double bound = profile.n() / 256.0 / std::ceil(profile.n() / 256.0);
+  if (rate < min_rate * bound) bench.fail("line rate below " + std::to_string(min_rate * bound));
+  report(tally, bench, name, ok, detail);
+}
+
+}  // namespace
+}  // namespace framer_tb
+
+int main(int argc, char** argv) {
+  Verilated::commandArgs(argc, argv);
+  Verilated::threadContextp()->fatalOnError(false);
+
+  const char* only = std::getenv("FRAMER_TB_CASE");
+  auto selected = [&](const char* name) { return only == nullptr || std::strcmp(only, name) == 0; };
+
+  using namespace framer_tb;
+  Bench bench;
+  Tally tally;
+  if (selected("offsets_aw32")) case_offsets(bench, tally, 32, geometry(17, 4, 8));
+  if (selected("offsets_aw128")) case_offsets(bench, tally, 128, geometry(20, 4, 12));
+  if (selected("z17_stream")) case_z17(bench, tally);
+  if (selected("loss_rehunt")) case_loss(bench, tally);
+  if (selected("stress_ber_12e-2")) case_stress(bench, tally);
+  if (selected("disable")) case_disable(bench, tally);
+  if (selected("hold_switch")) case_hold(bench, tally);
+  if (selected("switch_in_lock")) case_switch(bench, tally);
+  if (selected("reset_traffic")) case_reset(bench, tally);
+  if (selected("flush_tail")) case_flush(bench, tally);
+  if (selected("dispatch")) {
+    // Slow cores push back into the framer
+    case_dispatch(bench, tally, "dispatch_z256", geometry(256, 8, 40), 150, 20, 200, 0);
+    case_dispatch(bench, tally, "dispatch_z100", geometry(100, 6, 20), 100, 20, 300, 0);
+    case_dispatch(bench, tally, "dispatch_z64", geometry(64, 4, 16), 60, 20, 400, 0);
+    case_dispatch(bench, tally, "dispatch_z17", geometry(17, 4, 12), 400, 40, 400, 0);
+    case_dispatch(bench, tally, "dispatch_z17_tail", geometry(17, 4, 16), 300, 30, 400, 0);
+    // Fast cores leave the rate to the receive path
+    case_dispatch(bench, tally, "rate_z128", geometry(128, 4, 16), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z64", geometry(64, 4, 16), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z32", geometry(32, 4, 24), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z100", geometry(100, 6, 20), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z60_tail", geometry(60, 4, 13), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z17", geometry(17, 4, 12), 4, 4, 400, 0.0);
+  }
+  if (selected("ber")) case_ber(bench, tally, 1000);
+  std::printf("framer: %ld cycles simulated\n", bench.cycles());
+  std::printf("framer: %d passed, %d failed\n", tally.passed, tally.failed);
+  return tally.failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,80 @@
+// Top-level test runner
+
+#include <chrono>
+#include <cstdio>
+#include <cstring>
+#include <set>
+#include <string>
+
+#include "tests.h"
+#include "verilated.h"
+
+using namespace top_tb;
+
+// Cases the integrator has listed as known issues
+static const std::set<std::string> kExpectedFailures = {};
+
+int main(int argc, char** argv) {
+  Options options;
+  std::string only;
+  for (int i = 1; i < argc; ++i) {
+    if (!std::strcmp(argv[i], "--long")) options.long_run = true;
+    if (!std::strncmp(argv[i], "--only=", 7)) only = argv[i] + 7;
+  }
+
+  std::vector<TestCase> cases = register_tests();
+  for (const TestCase& test : traffic_tests()) cases.push_back(test);
+
+  int passed = 0;
+  int failed = 0;
+  int expected_failures = 0;
+  std::vector<std::string> failures;
+  for (const TestCase& test : cases) {
+    if (!only.empty() && test.name.find(only) == std::string::npos) continue;
+    if (!options.long_run && !test.in_ci && only.empty()) {
+      std::printf("top: %s: not run in CI, it is part of the long runs\n", test.name.c_str());
+      continue;
+    }
+
+    // Run one case on a fresh instance
+    auto start = std::chrono::steady_clock::now();
+    std::printf("top: %s: running\n", test.name.c_str());
+    std::fflush(stdout);
+    bool ok = false;
+    std::string reason;
+    long cycles = 0;
+    try {
+      Bench bench(test.name, "seed_" + test.name, argc, argv);
+      bench.watchdog(options.long_run ? 10 * test.watchdog : test.watchdog);
+      test.body(bench, options);
+      cycles = bench.cycle;
+      ok = bench.errors == 0;
+      if (!ok) reason = std::to_string(bench.errors) + " check(s) failed";
+    } catch (const Failure& failure) {
+      reason = failure.what();
+    } catch (const std::exception& error) {
+      reason = std::string("exception: ") + error.what();
+    }
+    double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - start).count();
+    bool known = kExpectedFailures.count(test.name) != 0;
+    if (ok) {
+      ++passed;
+      std::printf("top: %s: PASS (%ld cycles, %.1f s)\n", test.name.c_str(), cycles, seconds);
+    } else if (known) {
+      ++expected_failures;
+      std::printf("top: %s: FAIL, expected failure (known issue): %s\n", test.name.c_str(), reason.c_str());
+    } else {
+      ++failed;
+      failures.push_back(test.name);
+      std::printf("top: %s: FAIL: %s (%.1f s)\n", test.name.c_str(), reason.c_str(), seconds);
+    }
+    std::fflush(stdout);
+  }
+
+  for (const std::string& name : failures) std::printf("top: failed: %s\n", name.c_str());
+  if (expected_failures)
+    std::printf("top: %d passed, %d failed, %d expected failures\n", passed, failed, expected_failures);
+  else
+    std::printf("top: %d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}

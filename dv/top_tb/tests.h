@@ -1,0 +1,29 @@
+// Top-level test list
+
+#ifndef CZF_TOP_TESTS_H
+#define CZF_TOP_TESTS_H
+
+#include <string>
+#include <vector>
+
+#include "bench.h"
+
+namespace top_tb {
+
+struct Options {
+  bool long_run = false;
+};
+
+struct TestCase {
+  std::string name;
+  void (*body)(Bench&, const Options&);
+  bool in_ci;
+  long watchdog;
+};
+
+const std::vector<TestCase>& register_tests();
+const std::vector<TestCase>& traffic_tests();
+
+}  // namespace top_tb
+
+#endif
