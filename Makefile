@@ -44,7 +44,7 @@ lint:
 # Elaborate the whole design in Yosys and look for structural faults
 elab:
 	@mkdir -p $(BUILD)/elab
-	@echo "elab: yosys read_slang, full-size configuration"
+	@echo "elab: yosys read_slang, whole design in the layout configuration"
 	yosys -q -l $(BUILD)/elab/elab.log -s syn/elab.ys
 	@echo "elab: passed, no latch, loop, undriven or multiply driven net"
 

@@ -20,6 +20,7 @@ endif
 TOP_TB_BIN := $(TOP_TB_OUT)/Vtop
 
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_WRAPPER) $(MODEL_LIB)
+	@mkdir -p $(TOP_TB_OUT)
 	$(VERILATOR_TB) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
 	  -f rtl/czf.f $(TOP_TB_WRAPPER) \
 	  -CFLAGS "-I$(abspath $(TOP_TB_DIR)) -I$(abspath $(MODEL_DIR))" \
