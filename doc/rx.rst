@@ -22,6 +22,10 @@ and "Profile switching" of the Chuzhou-FEC interface specification.
    * - ``czf_hunt``
      - ``rtl/rx/czf_hunt.sv``
      - 256 alignment word correlators
+   * - ``czf_rx_check``
+     - ``rtl/rx/czf_rx_check.sv``
+     - Alignment word check at one position, for a check whose next beat
+       was missing
    * - ``czf_rx_align``
      - ``rtl/rx/czf_rx_align.sv``
      - Realigner, codeword marks, alignment pinning
@@ -126,10 +130,13 @@ stages. ``rx_hdr`` must therefore be stable for four cycles before ``rx_hold``
 falls, which every schedule broadcast satisfies.
 
 A beat normally waits in stage 1 for the beat after it. In lock only the next
-check reads the correlators, so the beats before the checked beat, and the
-checked beat itself when the word ends inside it, go on alone. If the input
-stops, the last complete superframe is therefore delivered unless the next
-alignment word crosses into the beat that has not arrived.
+check reads the correlators, so the beats up to and including the checked beat
+go on alone. When the checked beat left stage 1 without its successor and the
+word crosses into that successor, the state machine parks at the boundary as
+for a hold, and ``czf_rx_check`` compares the word at that one position as
+soon as the next beat is anywhere in the pipeline. The realigner meanwhile
+finishes the superframe before the boundary, so a superframe is delivered
+when its last beat arrives, even if the input then stops.
 
 Dispatcher
 ----------
@@ -213,7 +220,8 @@ model's. The cases run in about 30 seconds.
    * - ``reset_traffic``
      - Reset in lock, a transfer in the first cycle after, relock
    * - ``flush_tail``
-     - Input stopped right after a superframe, which must still come out
+     - Input stopped right after a superframe, which must still come out,
+       also when the next alignment word is cut off
    * - ``dispatch_*``, ``rate_*``
      - Block writes, commits, tags and descriptors against the model, and
        every core choice against the rule applied to the status the choice
@@ -247,7 +255,7 @@ Limits
   the model, because the model hunts through the hold.
 * The ready chain from the realigner back through the seven stages to
   ``s_axis_llr_tready``, and its fanout to the stage enables, is the longest
-  control path of the framer, estimated at about 25 gate levels from the logic. Neither unit
-  has been synthesized or timed yet.
+  control path of the framer, estimated at about 25 gate levels from the
+  logic. Neither unit has been synthesized or timed yet.
 * A failed assertion fails the case it occurs in. The testbench does not stop
   at the first one, so a broken build can print many assertion messages.

@@ -188,7 +188,8 @@ module czf_rx_framer
   end
 
   assign check_in_beat = (END_W'(expected_offset) + END_W'(aw_len)) <= END_W'(LINE_W);
-  assign partner_unused = (state == RX_OFF) || ((state == RX_LOCK) && !parked && (countdown >= ahead));
+  assign partner_unused = (state == RX_OFF)
+      || ((state == RX_LOCK) && !parked && (countdown >= ahead));
 
   // Move beats through the elastic pipeline, drained by the realigner
   always_comb begin
