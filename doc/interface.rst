@@ -242,8 +242,8 @@ In every delivered superframe the ``L`` alignment positions of codeword 0 are
 replaced by LLRs of magnitude 15 with the known sign (+15 for a word bit of 0,
 -15 for 1), and the alignment-word bit errors (the mismatches counted at that
 position) are added to ``STAT_AW_ERRORS``. Both statistics count a superframe
-when its delivery starts, at its alignment word. A codeword is passed on as
-soon as its last LLR has arrived, without waiting for later input. Every other LLR of value -16 is
+when its last LLR has been delivered. A codeword is passed on as soon as its
+last LLR has arrived, without waiting for later input. Every other LLR of value -16 is
 delivered as -15, so every LLR the decoders see lies in -15 to +15.
 
 Clearing ``RX_ENABLE`` takes effect at once in hunt and presync, and at the end
@@ -537,7 +537,7 @@ until the default profile is loaded, ``pready`` stays low.
    * - 0x0118
      - ``STAT_SUPERFRAMES``
      - RO
-     - Superframes delivered by the framer, counted when delivery starts
+     - Superframes delivered by the framer, counted at their last LLR
    * - 0x011C
      - ``STAT_AW_ERRORS``
      - RO
