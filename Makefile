@@ -17,7 +17,7 @@ export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
 export CCACHE_MAXSIZE ?= 20G
 LINT_WAIVERS = rtl/czf_lint.vlt
 
-.PHONY: all lint elab test code code-check accuracy synth pnr mutants clean
+.PHONY: all ci lint elab test code code-check accuracy synth pnr mutants clean
 
 all: lint elab test
 
@@ -25,7 +25,9 @@ all: lint elab test
 -include dv/core_tb/tb.mk
 -include dv/tx_tb/tb.mk
 -include dv/framer_tb/tb.mk
+-include dv/out_tb/tb.mk
 -include dv/top_tb/tb.mk
+-include dv/formal/formal.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
 
@@ -56,8 +58,11 @@ code-check:
 code:
 	$(PYTHON) util/czf_peg.py --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
 
-test: code-check test-model test-core test-tx test-framer test-top
+test: code-check test-model test-core test-tx test-framer test-out test-top
 	@echo "test: all suites passed"
 
 clean:
 	rm -rf $(BUILD)
+
+# The CI entry point
+ci: lint elab test mutants-ci

@@ -61,21 +61,24 @@ queue in the gearbox. The encoder stages are:
      - Rotate ``p`` by ``a`` and store ``p`` and every ``q_i`` in one of two
        parity banks
 
-Column block ``j`` is handled by lane ``j mod 8``. When Z is at most half of
-Z_MAX, each lane splits into two halves that work on two blocks at once
-(blocks ``j`` and ``j+8``), so sixteen blocks can finish per cycle. This is
-what carries Z = 17 at line rate. The rotators then rotate each half on its
-own, each accumulator holds two partial sums in its two halves, and the
-capture stage folds them. A block that is cut by the end of a piece is held in
-its lane until the rest arrives, and it is rotated once, when it is whole.
+Column block ``j`` is handled by lane ``j mod 8``. A lane register is cut
+into four segments of Z_MAX/4 bits. When Z is at most a quarter of Z_MAX,
+each segment holds its own block (blocks ``j``, ``j+8``, ``j+16`` and
+``j+24``), so 32 blocks can finish per cycle. When Z is at most half of Z_MAX,
+two segments hold each block, and 16 blocks can finish per cycle. This is what
+carries Z = 17 at line rate. The rotators then rotate each block on its own,
+each accumulator holds four or two partial sums side by side, and the capture
+stage folds them. A block that is cut by the end of a piece is held in its
+lane until the rest arrives, and it is rotated once, when it is whole.
 
 A piece that holds two runs does not stop the line. The first run closes its
 codeword in E0 as usual. The second run is kept in a carry register and is
 extracted together with the next piece, which always continues the same
 codeword. The framer joins two runs only when that next cycle has at most one
-whole block per half lane, or per lane above half of Z_MAX. That holds when
-the second run starts at ``513 - 17*Z`` or ``513 - 9*Z`` or later, which is
-always the case for Z of 32 and above in the full-size build.
+whole block per unit (32, 16 or 8 units). That holds when the second run
+starts at ``513 - 33*Z``, ``513 - 17*Z`` or ``513 - 9*Z`` or later, which is
+always the case in the full-size build. In the layout build it limits Z from
+17 to 30 and from 33 to 56.
 
 The column table holds up to eight (row, shift) pairs per column, stored per
 lane. It is built only from the schedule broadcast, and an entry is valid only
@@ -242,8 +245,8 @@ measured by ``make test-tx``. The requirement is the interface specification's
      - 17
      - 8
      - 32
-     - 89.48 %
-     - 100 %, missed
+     - 100 %
+     - 100 %
    * - Full size
      - 16
      - 4
@@ -276,12 +279,13 @@ reported).
 Known limitations
 -----------------
 
-* Two kinds of small profile below Z = 32 miss line rate. Two runs share a
-  piece only when the second starts late enough in the beat, and a piece with
-  a parity tail and head takes two cycles (89.48 % at Z = 17, ``mb`` = 8,
-  ``nb`` = 32). A codeword shorter than one beat gives at most one codeword
-  per cycle (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). None of the profiles
-  measured with Z of 32 and above missed line rate.
+* Two kinds of small profile below Z = 32 miss line rate. A piece with a
+  parity tail, a whole run and a parity head (``k`` below 255) takes two
+  cycles, and a codeword shorter than one beat gives at most one codeword per
+  cycle (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). In the layout build two runs
+  share a piece only when the second starts late enough in the beat, for the Z
+  ranges given under Encoder. None of the other profiles measured missed line
+  rate.
 * The stages have not been through synthesis. The control in E0 and in the
   gearbox's first stage (an add, a compare and a one-hot select in one cycle)
   and the framer's piece planning are the likely long paths. The E3 input

@@ -24,25 +24,31 @@ def read_run(folder):
         if not match:
             raise ValueError(f"{folder}: unparsed timing report")
         slack = float(match.group(1))
+    internal = None
+    if slack is not None:
+        match = re.search(r"^\s*(-?[\d.]+)\s+slack \(", (folder / "timing_reg.txt").read_text(), re.M)
+        internal = float(match.group(1)) if match else None
     seconds = (folder / "seconds.txt").read_text().strip()
-    return int(cells[-1]), flops, sum(int(box) for box in boxes), float(area[-1]), slack, seconds
+    return int(cells[-1]), flops, sum(int(box) for box in boxes), float(area[-1]), slack, internal, seconds
 
 
 def main():
     root = pathlib.Path(sys.argv[1])
     failed = False
     print(f"{'run':30} {'cells':>9} {'flops':>8} {'RAMs':>5} {'area um2':>10} "
-          f"{'slack ps':>9} {'time s':>7}")
+          f"{'slack ps':>9} {'flop to flop':>12} {'time s':>7}")
     results = []
     for run in sys.argv[2:]:
         try:
-            cells, flops, boxes, area, slack, seconds = read_run(root / run)
+            cells, flops, boxes, area, slack, internal, seconds = read_run(root / run)
         except (OSError, ValueError) as error:
             print(f"synth: {run}: {error}")
             failed = True
             continue
         shown = "-" if slack is None else f"{slack:.1f}"
-        print(f"{run:30} {cells:9d} {flops:8d} {boxes:5d} {area:10.1f} {shown:>9} {seconds:>7}")
+        inside = "-" if internal is None else f"{internal:.1f}"
+        print(f"{run:30} {cells:9d} {flops:8d} {boxes:5d} {area:10.1f} {shown:>9} {inside:>12} "
+              f"{seconds:>7}")
         results.append((run, slack))
 
     # Every timed run must close at the slow corner

@@ -4,14 +4,16 @@ set out $::env(SYN_OUT)
 foreach lib [split $::env(SYN_LIBS) " "] {
   read_liberty $lib
 }
-read_verilog $out/netlist.v
+read_verilog $out/netlist_buffered.v
 link_design $top
 read_sdc syn/czf.sdc
 
-# Report the worst path in full and the worst endpoints with their start points
+# Report the worst path, the worst path between flops and the worst endpoints
 report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 > $out/timing.txt
 report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format summary \
   -digits 1 > $out/paths.txt
+report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
+  -group_path_count 1 -fields {fanout} -digits 1 > $out/timing_reg.txt
 report_worst_slack -max -digits 1 > $out/wns.txt
 report_wns -digits 1 >> $out/wns.txt
 report_tns -digits 1 >> $out/wns.txt

@@ -49,8 +49,11 @@ SYN_F_czf_profile = $(SYN_F_REGS)
 SYN_TOP_czf_top_logic = czf_top
 SYN_RAM_czf_top_logic = blackbox
 
-SYN_SOURCES = $(wildcard rtl/*.sv rtl/*.f rtl/*/*.sv) syn/synth.tcl syn/sta.tcl syn/czf.sdc \
-  syn/czf_ram_1r1w_macro.sv syn/syn.mk
+# Sources of a run, from its file lists, so that a run repeats only when they change
+SYN_SCRIPTS = syn/synth.tcl syn/czf_ram_1r1w_macro.sv
+syn_sources = $(wildcard rtl/czf_pkg.sv rtl/czf_default_code_pkg.sv $(1) \
+  $(foreach list,$(1),$(if $(filter rtl/czf.f,$(list)),rtl/*.sv rtl/*.f rtl/*/*.sv,$(basename $(list))/*.sv)))
+syn_run_sources = $(call syn_sources,$(call syn_setting,F,$(notdir $(1)),rtl/czf.f))
 SYN_DONE = $(addprefix $(BUILD)/syn/full/,$(addsuffix /done,$(SYN_RUNS_FULL))) \
   $(addprefix $(BUILD)/syn/layout/,$(addsuffix /done,$(SYN_RUNS_LAYOUT)))
 
@@ -58,33 +61,47 @@ $(BUILD)/syn/lib/%.lib: $(ASAP7_LIB_DIR)/%.lib.gz
 	@mkdir -p $(dir $@)
 	gunzip -c $< > $@
 
-# Synthesize, then time unless the RAM wrapper is a black box
+# Synthesize one run
 syn_setting = $(or $(SYN_$(1)_$(2)),$(3))
-syn_run = @run=$(notdir $(@D)); out=$(@D); rm -rf $$out; mkdir -p $$out; \
+syn_run = @run=$(notdir $(@D)); out=$(@D); mkdir -p $$out; \
   echo "synth: $$run at the $(1) size"; \
-  export TMPDIR=/tmp SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_LAYOUT=$(2) \
+  start=$$(date +%s); \
+  TMPDIR=/tmp SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_LAYOUT=$(2) \
     SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
     SYN_FILELISTS="$(call syn_setting,F,$(notdir $(@D)),rtl/czf.f)" \
     SYN_CFG="$(SYN_CFG_$(notdir $(@D)))" \
-    SYN_RAM=$(call syn_setting,RAM,$(notdir $(@D)),flops); \
-  start=$$(date +%s); \
-  yosys -q -l $$out/synth.log -c syn/synth.tcl > /dev/null || \
+    SYN_RAM=$(call syn_setting,RAM,$(notdir $(@D)),flops) \
+    yosys -q -l $$out/synth.log -c syn/synth.tcl > /dev/null || \
     { echo "synth: $$run failed, see $$out/synth.log"; exit 1; }; \
-  if [ "$$SYN_RAM" = blackbox ]; then \
+  echo "$$(( $$(date +%s) - start ))" > $$out/seconds.txt; \
+  echo "synth: $$run synthesized in $$(cat $$out/seconds.txt) s"
+
+# Time one run, unless its RAM wrapper is a black box
+syn_time = @run=$(notdir $(@D)); out=$(@D); \
+  if [ "$(call syn_setting,RAM,$(notdir $(@D)),flops)" = blackbox ]; then \
     echo "not timed, RAM wrapper black-boxed" > $$out/wns.txt; \
   else \
-    sta -no_init -exit syn/sta.tcl > $$out/sta.log 2>&1 || \
+    echo "synth: timing $$run"; \
+    $(PYTHON) syn/buffer.py $$out/netlist.v $$out/netlist_buffered.v \
+      $(addprefix --liberty ,$(SYN_LIBS)) --skip clk --skip rst_n > $$out/buffer.log || \
+      { echo "synth: $$run buffering failed"; exit 1; }; \
+    SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
+      sta -no_init -exit syn/sta.tcl > $$out/sta.log 2>&1 || \
       { echo "synth: $$run timing failed, see $$out/sta.log"; exit 1; }; \
   fi; \
-  echo "$$(( $$(date +%s) - start ))" > $$out/seconds.txt; \
-  touch $@; \
-  echo "synth: $$run done in $$(cat $$out/seconds.txt) s"
+  touch $@
 
-$(BUILD)/syn/full/%/done: $(SYN_SOURCES) | $(SYN_LIBS)
+.SECONDEXPANSION:
+$(BUILD)/syn/full/%/netlist.v: $$(call syn_run_sources,$$*) $(SYN_SCRIPTS) | $(SYN_LIBS)
 	$(call syn_run,full,0)
 
-$(BUILD)/syn/layout/%/done: $(SYN_SOURCES) | $(SYN_LIBS)
+$(BUILD)/syn/layout/%/netlist.v: $$(call syn_run_sources,$$*) $(SYN_SCRIPTS) | $(SYN_LIBS)
 	$(call syn_run,layout,1)
+
+$(BUILD)/syn/%/done: $(BUILD)/syn/%/netlist.v syn/buffer.py syn/sta.tcl syn/czf.sdc
+	$(call syn_time)
+
+.PRECIOUS: $(SYN_DONE:done=netlist.v)
 
 synth: $(SYN_DONE)
 	$(PYTHON) syn/report.py $(BUILD)/syn $(addprefix full/,$(SYN_RUNS_FULL)) \

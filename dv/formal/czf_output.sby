@@ -2,18 +2,36 @@
 release
 packets
 progress
+cover
 
 [options]
-mode prove
+release: mode prove
+release: depth 3
+packets: mode prove
+packets: depth 3
+progress: mode bmc
+progress: depth 24
+cover: mode cover
+cover: depth 20
 
 [engines]
-abc pdr
+release: smtbmc yices
+packets: smtbmc yices
+progress: abc bmc3
+cover: smtbmc yices
 
 [script]
-release: read_slang -D CZF_LAYOUT -G CHECK_PACKETS=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
-packets: read_slang -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
-progress: read_slang -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PACKETS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+release: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+packets: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+progress: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PACKETS=0 -G CHECK_PROGRESS=1 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+cover: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 prep -top czf_output_formal
+flatten
+techmap
+opt -fast
+select -set coi t:$check %ci*
+delete t:* @coi %n %i
+opt_clean -purge
 
 [files]
 czf_pkg.sv rtl/czf_pkg.sv

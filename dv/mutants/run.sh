@@ -27,10 +27,15 @@ run_one() {
   mkdir -p "$copy"
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy"
 
-  # Apply the fault to the recorded line, which must still hold the old text
+  # Apply the fault to the drawn line, found again by its text if lines moved
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
-    echo "mutant $id: GONE ($file:$line no longer holds the drawn text)"
-    return 0
+    local matches
+    matches=$(OLD="$old" awk '$0 == ENVIRON["OLD"] { print NR }' "$copy/$file")
+    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
+      echo "mutant $id: GONE ($file no longer holds the drawn text once)"
+      return 0
+    fi
+    line=$matches
   fi
   NEW="$new" awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"

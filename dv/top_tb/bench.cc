@@ -365,6 +365,9 @@ void Bench::drive() {
 }
 
 void Bench::sample() {
+  // Ports are random before the first power-up reset edges have landed
+  if (power_on_ && cycle < 2) return;
+
   // APB completion
   if (apb_state_ == kApbAccess) {
     if (top_->pready) {

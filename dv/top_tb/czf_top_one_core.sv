@@ -21,27 +21,27 @@ module czf_top_one_core
     output logic irq,
 
     // Receive LLRs
-    input  logic                     s_axis_llr_tvalid,
-    output logic                     s_axis_llr_tready,
+    input  logic                   s_axis_llr_tvalid,
+    output logic                   s_axis_llr_tready,
     input  logic [LLR_TDATA_W-1:0] s_axis_llr_tdata,
 
     // Decoded payload
-    output logic                        m_axis_pay_tvalid,
-    input  logic                        m_axis_pay_tready,
-    output logic [CZF_CFG.LINE_W-1:0] m_axis_pay_tdata,
-    output logic                        m_axis_pay_tlast,
-    output czf_pay_user_t               m_axis_pay_tuser,
+    output logic                               m_axis_pay_tvalid,
+    input  logic                               m_axis_pay_tready,
+    output logic          [CZF_CFG.LINE_W-1:0] m_axis_pay_tdata,
+    output logic                               m_axis_pay_tlast,
+    output czf_pay_user_t                      m_axis_pay_tuser,
 
     // Transmit payload
-    input  logic                        s_axis_txp_tvalid,
-    output logic                        s_axis_txp_tready,
+    input  logic                      s_axis_txp_tvalid,
+    output logic                      s_axis_txp_tready,
     input  logic [CZF_CFG.LINE_W-1:0] s_axis_txp_tdata,
 
     // Coded line
-    output logic                        m_axis_txc_tvalid,
-    input  logic                        m_axis_txc_tready,
-    output logic [CZF_CFG.LINE_W-1:0] m_axis_txc_tdata,
-    output czf_txc_user_t               m_axis_txc_tuser
+    output logic                               m_axis_txc_tvalid,
+    input  logic                               m_axis_txc_tready,
+    output logic          [CZF_CFG.LINE_W-1:0] m_axis_txc_tdata,
+    output czf_txc_user_t                      m_axis_txc_tuser
 );
 
   // Configuration with a single decoder core

@@ -2,7 +2,6 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <cstdlib>
 #include <functional>
 #include <memory>
 #include <string>
@@ -254,7 +253,7 @@ Result case_disable() {
 // payload has arrived has not started, so the side must not wait for it.
 Result case_dry_source() {
   czf::Rng rng(txtb::named_seed("seed_tx_dry_profile"));
-  ProfileShape shape{40, 4, 13, 4, false, false};
+  ProfileShape shape{24, 4, 13, 4, false, false};
   ProfileShape second_shape{48, 4, 9, 4, false, false};
   czf::Profile profile = txtb::make_profile(shape, rng);
   czf::Profile second = txtb::make_profile(second_shape, rng);
@@ -530,7 +529,7 @@ int main(int argc, char** argv) {
   int passed = 0;
   int failed = 0;
   for (const auto& [name, run] : cases) {
-    context->errorCount(0); if (getenv("ONLY") && name != getenv("ONLY")) continue;
+    context->errorCount(0);
     Result result;
     try {
       result = run();

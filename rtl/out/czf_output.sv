@@ -111,6 +111,12 @@ module czf_output
   assign last_issue = (blocks_left <= (NB_W + 1)'(group_blocks));
   assign issue = (state == OUT_READ) && room;
 
+  // Load the next result when idle or while the last group of the current one
+  // is read, so codewords follow each other without a gap
+  logic load;
+
+  assign load = any_match && ((state == OUT_LOAD) || (issue && last_issue));
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state <= OUT_LOAD;
@@ -119,40 +125,31 @@ module czf_output
       next_block <= '0;
       blocks_left <= '0;
       group_blocks <= blocks_t'(1);
-    end else begin
-      unique case (state)
-        OUT_LOAD: begin
-          if (any_match) begin
-            state <= OUT_READ;
-            next_tag <= next_tag + 1'b1;
-            core_sel <= match_index;
-            next_block <= '0;
-            blocks_left <= {1'b0, res[match_index].desc.kb};
-            group_blocks <= group_size(res[match_index].desc.z);
-          end
-        end
-        OUT_READ: begin
-          if (issue) begin
-            next_block  <= next_block + NB_W'(issue_blocks);
-            blocks_left <= blocks_left - (NB_W + 1)'(issue_blocks);
-            if (last_issue) state <= OUT_LOAD;
-          end
-        end
-        default: state <= OUT_LOAD;
-      endcase
+    end else if (load) begin
+      state <= OUT_READ;
+      next_tag <= next_tag + 1'b1;
+      core_sel <= match_index;
+      next_block <= '0;
+      blocks_left <= {1'b0, res[match_index].desc.kb};
+      group_blocks <= group_size(res[match_index].desc.z);
+    end else if (issue) begin
+      next_block  <= next_block + NB_W'(issue_blocks);
+      blocks_left <= blocks_left - (NB_W + 1)'(issue_blocks);
+      if (last_issue) state <= OUT_LOAD;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (state == OUT_LOAD && any_match) current <= res[match_index];
+    if (load) current <= res[match_index];
   end
 
-  // Derive the codeword's geometry and status one cycle after the load. Every
-  // later stage of a read group sees the codeword it was issued for, so the
-  // next codeword can load while the previous one drains.
+  // Derive the codeword's geometry and status one cycle after the load. A read
+  // group meets these registers in its data stage, when they still belong to
+  // its own codeword, and carries what later stages need.
   logic [LANES:0][GROUP_BITS_W-1:0] multiple;
   logic [ZMAX-1:0] z_mask;
   logic [LINE_OFFSET_W-1:0] payload_tail;
+  logic [AW_LEN_W-1:0] align_len;
   info_t info;
 
   assign payload_tail = LINE_OFFSET_W'(32'(current.desc.kb) * 32'(current.desc.z) -
@@ -163,6 +160,7 @@ module czf_output
       multiple[i] <= GROUP_BITS_W'(i * 32'(current.desc.z));
     end
     for (int t = 0; t < int'(ZMAX); t++) z_mask[t] <= (32'(t) < 32'(current.desc.z));
+    align_len <= current.desc.align_len;
     info.user.last_bits <= (payload_tail == '0) ? LINE_COUNT_W'(LINE) : LINE_COUNT_W'(payload_tail);
     info.user.corrected <= 16'(current.corrected);
     info.user.iterations <= current.iterations;
@@ -266,7 +264,7 @@ module czf_output
     if (data_valid) begin
       group <= assembled;
       group_bits <= multiple[data_blocks];
-      group_align <= current.desc.align_len;
+      group_align <= align_len;
       group_info <= info;
     end
   end
@@ -306,10 +304,13 @@ module czf_output
     end
   end
 
-  // Append to the accumulator and cut 256-bit beats
+  // Append to the accumulator and cut 256-bit beats. A codeword's final beat
+  // that cannot go out with its last group waits one cycle in the accumulator,
+  // while the next codeword's first group is taken in without a beat of its own.
   logic [ACC_W-1:0] acc;
   logic [FILL_W-1:0] fill;
-  logic flush_pending;
+  logic pending;
+  info_t pending_info;
   logic [ACC_W-1:0] acc_next;
   logic [FILL_W-1:0] fill_next;
   logic overflow;
@@ -325,10 +326,11 @@ module czf_output
     fifo_in_valid = 1'b0;
     fifo_in = '0;
     fifo_in.info = trim_info;
-    if (flush_pending) begin
+    if (pending) begin
       fifo_in_valid = 1'b1;
       fifo_in.data  = acc[LINE-1:0];
       fifo_in.last  = 1'b1;
+      fifo_in.info  = pending_info;
     end else if (trim_valid && (overflow || trim_last)) begin
       fifo_in_valid = 1'b1;
       fifo_in.data  = acc_next[LINE-1:0];
@@ -340,16 +342,16 @@ module czf_output
     if (!rst_n) begin
       acc <= '0;
       fill <= '0;
-      flush_pending <= 1'b0;
-    end else if (flush_pending) begin
-      acc <= '0;
-      fill <= '0;
-      flush_pending <= 1'b0;
+      pending <= 1'b0;
+    end else if (pending) begin
+      acc <= trim_valid ? ACC_W'(trim) : '0;
+      fill <= trim_valid ? FILL_W'(trim_bits) : '0;
+      pending <= trim_valid && trim_last;
     end else if (trim_valid) begin
       if (overflow) begin
         acc <= acc_next >> LINE;
         fill <= fill_next - FILL_W'(LINE);
-        flush_pending <= trim_last;
+        pending <= trim_last;
       end else if (trim_last) begin
         acc  <= '0;
         fill <= '0;
@@ -358,6 +360,10 @@ module czf_output
         fill <= fill_next;
       end
     end
+  end
+
+  always_ff @(posedge clk) begin
+    if (trim_valid && trim_last) pending_info <= trim_info;
   end
 
   // Reserve FIFO space at issue, two beats for a codeword's last group
@@ -369,7 +375,7 @@ module czf_output
   assign room = (32'(fifo_count) + 32'(reserved) + 2) <= FIFO_DEPTH;
   assign reserve_add = issue ? (last_issue ? FIFO_COUNT_W'(2) : FIFO_COUNT_W'(1)) : '0;
   assign reserve_sub = FIFO_COUNT_W'(trim_valid) + FIFO_COUNT_W'(trim_valid && trim_last &&
-      !overflow) + FIFO_COUNT_W'(flush_pending);
+      !pending && !overflow) + FIFO_COUNT_W'(pending);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) reserved <= '0;
@@ -415,9 +421,9 @@ module czf_output
       32'(fifo_count) + 32'(reserved) <= FIFO_DEPTH)
   else $error("czf_output: FIFO space reserved twice");
 
-  // A flush never meets the next codeword's first group
-  assert property (@(posedge clk) disable iff (!rst_n) flush_pending |-> !trim_valid)
-  else $error("czf_output: flush collides with a group");
+  // A waiting final beat never holds more than one beat
+  assert property (@(posedge clk) disable iff (!rst_n) pending |-> 32'(fill) <= LINE)
+  else $error("czf_output: final beat overfull");
 
   // Reads only from the core holding the loaded result
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,9 +29,10 @@ module czf_encoder
 
   localparam int unsigned LINE_W = CFG.LINE_W;
   localparam int unsigned Z_MAX = CFG.Z_MAX;
-  localparam int unsigned HALF = Z_MAX / 2;
+  localparam int unsigned SEGS = 4;
+  localparam int unsigned SEG_W = Z_MAX / SEGS;
   localparam int unsigned LANES = CFG.LANES;
-  localparam int unsigned UNITS = 2 * LANES;
+  localparam int unsigned UNITS = SEGS * LANES;
   localparam int unsigned MB_MAX = CFG.MB_MAX;
   localparam int unsigned NB_MAX = CFG.NB_MAX;
   localparam int unsigned WEIGHT = CFG.COL_WEIGHT_MAX;
@@ -47,22 +48,51 @@ module czf_encoder
 
   typedef logic [LINE_W-1:0] beat_t;
   typedef logic [Z_MAX-1:0] block_t;
-  typedef logic [HALF-1:0] half_t;
+  typedef logic [SEG_W-1:0] seg_t;
   typedef logic signed [SPAN_W-1:0] off_t;
   typedef logic [AMT_W-1:0] amt_t;
+
+  typedef logic [SEGS-1:0][SHIFT_W-1:0] seg_shift_t;
 
   typedef struct packed {
     logic [ROW_W-1:0]   row;
     logic [SHIFT_W-1:0] shift;
   } entry_t;
 
-  localparam block_t LOW_HALF = {{HALF{1'b0}}, {HALF{1'b1}}};
-  localparam block_t HIGH_HALF = {{HALF{1'b1}}, {HALF{1'b0}}};
+  typedef block_t [SEGS-1:0] seg_table_t;
+  typedef block_t [SHIFT_W-1:0] cross_table_t;
 
-  // Rotate by P^s, each half on its own in split mode
-  function automatic block_t rotate(
-      input block_t u, input logic [SHIFT_W-1:0] s_low, input logic [SHIFT_W-1:0] c_low,
-      input logic [SHIFT_W-1:0] s_high, input logic [SHIFT_W-1:0] c_high, input logic split);
+  // Bits of a block register that belong to each segment
+  function automatic seg_table_t segment_masks();
+    seg_table_t masks;
+    masks = '0;
+    for (int q = 0; q < int'(SEGS); q++) masks[q][q*SEG_W+:SEG_W] = '1;
+    return masks;
+  endfunction
+
+  // Bits that a shift by 2^b moves across the edge of a part of the given
+  // width, to the right (down) or to the left (up)
+  function automatic cross_table_t cross_masks(input int width, input logic up);
+    cross_table_t masks;
+    for (int b = 0; b < int'(SHIFT_W); b++) begin
+      for (int bit_index = 0; bit_index < int'(Z_MAX); bit_index++) begin
+        if (up) masks[b][bit_index] = (bit_index % width) < (1 << b);
+        else masks[b][bit_index] = (bit_index % width) >= width - (1 << b);
+      end
+    end
+    return masks;
+  endfunction
+
+  localparam seg_table_t SEG_MASK = segment_masks();
+  localparam cross_table_t DOWN_QUARTER = cross_masks(SEG_W, 1'b0);
+  localparam cross_table_t UP_QUARTER = cross_masks(SEG_W, 1'b1);
+  localparam cross_table_t DOWN_HALF = cross_masks(2 * SEG_W, 1'b0);
+  localparam cross_table_t UP_HALF = cross_masks(2 * SEG_W, 1'b1);
+
+  // Rotate by P^s, each part on its own when a lane holds two or four blocks.
+  // Shifts and wrap amounts come per segment, equal within a part.
+  function automatic block_t rotate(input block_t u, input seg_shift_t s, input seg_shift_t c,
+                                    input logic split, input logic quad);
     block_t right;
     block_t left;
     block_t shifted;
@@ -71,57 +101,82 @@ module czf_encoder
     right = u;
     left  = u;
     for (int b = 0; b < SHIFT_W; b++) begin
-      select  = {{HALF{split ? s_high[b] : s_low[b]}}, {HALF{s_low[b]}}};
+      for (int q = 0; q < int'(SEGS); q++) select[q*SEG_W+:SEG_W] = {SEG_W{s[q][b]}};
       shifted = right >> (1 << b);
-      if (split) shifted = shifted & ~(LOW_HALF ^ (LOW_HALF >> (1 << b)));
-      right   = (right & ~select) | (shifted & select);
+      if (quad) shifted = shifted & ~DOWN_QUARTER[b];
+      else if (split) shifted = shifted & ~DOWN_HALF[b];
+      right = (right & ~select) | (shifted & select);
 
-      select  = {{HALF{split ? c_high[b] : c_low[b]}}, {HALF{c_low[b]}}};
+      for (int q = 0; q < int'(SEGS); q++) select[q*SEG_W+:SEG_W] = {SEG_W{c[q][b]}};
       shifted = left << (1 << b);
-      if (split) shifted = shifted & ~(HIGH_HALF ^ (HIGH_HALF << (1 << b)));
+      if (quad) shifted = shifted & ~UP_QUARTER[b];
+      else if (split) shifted = shifted & ~UP_HALF[b];
       left = (left & ~select) | (shifted & select);
     end
     // A zero shift has no wrapped part
-    keep = {{HALF{split ? (s_high != '0) : (s_low != '0)}}, {HALF{s_low != '0}}};
+    for (int q = 0; q < int'(SEGS); q++) keep[q*SEG_W+:SEG_W] = {SEG_W{s[q] != '0}};
     return right | (left & keep);
   endfunction
 
-  // Profile constants
+  // Block slot of a lane and bit offset within the block for segment q
+  function automatic int slot_of(input int q, input logic split, input logic quad);
+    return quad ? q : (split ? q / 2 : 0);
+  endfunction
+
+  function automatic int seg_offset(input int q, input logic split, input logic quad);
+    return quad ? 0 : (split ? (q % 2) * SEG_W : q * SEG_W);
+  endfunction
+
+  // Profile constants. A lane register holds four blocks when Z is at most a
+  // quarter of Z_MAX and two when at most half.
   logic [Z_W-1:0] z_q;
   logic [MB_W-1:0] mb_q;
   logic split_q;
+  logic quad_q;
   block_t zmask_q;
-  block_t hmask_q;
+  block_t smask_q;
   off_t zmul_q[MULTIPLES];
-  off_t zwin_q[2][MULTIPLES];
+  off_t zwin_q[SEGS][MULTIPLES];
   off_t znext_q[MULTIPLES];
+  logic split_d;
+  logic quad_d;
+
+  assign split_d = (32'(hdr.z) <= 2 * SEG_W);
+  assign quad_d  = (32'(hdr.z) <= SEG_W);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       z_q <= '0;
       mb_q <= '0;
       split_q <= 1'b0;
+      quad_q <= 1'b0;
       zmask_q <= '0;
-      hmask_q <= '0;
+      smask_q <= '0;
       for (int i = 0; i < MULTIPLES; i++) begin
         zmul_q[i] <= '0;
-        zwin_q[0][i] <= '0;
-        zwin_q[1][i] <= '0;
+        for (int q = 0; q < int'(SEGS); q++) zwin_q[q][i] <= '0;
         znext_q[i] <= '0;
       end
     end else begin
       z_q <= hdr.z;
       mb_q <= hdr.mb;
-      split_q <= (32'(hdr.z) <= HALF);
+      split_q <= split_d;
+      quad_q <= quad_d;
       zmask_q <= ~({Z_MAX{1'b1}} << hdr.z);
-      hmask_q <= (32'(hdr.z) <= HALF) ?
-          {~({HALF{1'b1}} << hdr.z), ~({HALF{1'b1}} << hdr.z)} : ~({Z_MAX{1'b1}} << hdr.z);
+      for (int q = 0; q < int'(SEGS); q++) begin
+        if (quad_d) smask_q[q*SEG_W+:SEG_W] <= ~({SEG_W{1'b1}} << hdr.z);
+        else
+          smask_q[q*SEG_W+:SEG_W] <= seg_t'(block_t'(~({Z_MAX{1'b1}} << hdr.z)) >> seg_offset(
+              q, split_d, quad_d
+          ));
+      end
       // Fold the window base and the beat step into the multiples of Z
       for (int i = 0; i < MULTIPLES; i++) begin
         zmul_q[i] <= off_t'(i) * off_t'({1'b0, hdr.z});
-        zwin_q[0][i] <= off_t'(i) * off_t'({1'b0, hdr.z}) + off_t'(LINE_W);
-        zwin_q[1][i] <= off_t'(i) * off_t'({1'b0, hdr.z}) + off_t'(LINE_W) +
-            ((32'(hdr.z) <= HALF) ? '0 : off_t'(HALF));
+        for (int q = 0; q < int'(SEGS); q++) begin
+          zwin_q[q][i] <= off_t'(i) * off_t'({1'b0, hdr.z}) + off_t'(LINE_W) +
+              off_t'(seg_offset(q, split_d, quad_d));
+        end
         znext_q[i] <= off_t'(i) * off_t'({1'b0, hdr.z}) - off_t'(LINE_W);
       end
     end
@@ -156,9 +211,9 @@ module czf_encoder
   end
 
   // Read the lane tables
-  logic [LANE_WORD_W-1:0] read_word[LANES][2];
-  entry_t read_entry[LANES][2][WEIGHT];
-  logic read_valid[LANES][2][WEIGHT];
+  logic [LANE_WORD_W-1:0] read_word[LANES][SEGS];
+  entry_t read_entry[LANES][SEGS][WEIGHT];
+  logic read_valid[LANES][SEGS][WEIGHT];
   entry_t kb_entry[LANES][WEIGHT];
   logic [LANE_WORD_W-1:0] kb_word;
 
@@ -176,12 +231,12 @@ module czf_encoder
       end
     end
 
-    for (genvar h = 0; h < 2; h++) begin : g_half
+    for (genvar g = 0; g < SEGS; g++) begin : g_slot
       logic [FILL_W-1:0] column_count;
-      assign column_count = count_q[{read_word[l][h], LANE_W'(l)}];
+      assign column_count = count_q[{read_word[l][g], LANE_W'(l)}];
       for (genvar e = 0; e < WEIGHT; e++) begin : g_entry
-        assign read_entry[l][h][e] = lane_table[read_word[l][h]][e];
-        assign read_valid[l][h][e] = (32'(column_count) > e);
+        assign read_entry[l][g][e] = lane_table[read_word[l][g]][e];
+        assign read_valid[l][g][e] = (32'(column_count) > e);
       end
     end
 
@@ -245,15 +300,17 @@ module czf_encoder
   logic first_open[UNITS+1];
   logic [NB_W-1:0] next_j;
   off_t next_off;
-  logic [UNIT_W-1:0] unit_index[LANES][2];
-  amt_t unit_amt[LANES][2];
-  logic unit_zero[LANES][2];
-  logic unit_whole[LANES][2];
-  logic unit_store[LANES][2];
-  logic [LANE_WORD_W-1:0] unit_word[LANES][2];
+  logic [UNIT_W-1:0] slot_index[LANES][SEGS];
+  logic [UNIT_W-1:0] unit_index[LANES][SEGS];
+  amt_t unit_amt[LANES][SEGS];
+  logic unit_zero[LANES][SEGS];
+  logic unit_whole[LANES][SEGS];
+  logic unit_store[LANES][SEGS];
+  logic [LANE_WORD_W-1:0] unit_word[LANES][SEGS];
+  logic [UNIT_W:0] unit_count;
   logic [UNIT_W:0] extra_index;
-  amt_t extra_amt[2];
-  logic extra_zero[2];
+  amt_t extra_amt[SEGS];
+  logic extra_zero[SEGS];
   logic extra_store;
   off_t span_sys_hi;
 
@@ -286,38 +343,53 @@ module czf_encoder
     end
 
     // Pick the first block left open, by its one-hot edge, for the next slot
-    next_j   = '0;
+    unit_count = quad_q ? (UNIT_W + 1)'(UNITS) : (UNIT_W + 1)'((split_q ? 2 : 1) * LANES);
+    next_j = '0;
     next_off = '0;
     for (int i = 0; i <= UNITS; i++) begin
-      first_open[i] = (i == 0 || whole[i-1]) && !(whole[i] && i < (split_q ? UNITS : LANES));
-      if (i > (split_q ? UNITS : LANES)) first_open[i] = 1'b0;
+      first_open[i] = (i == 0 || whole[i-1]) && !(whole[i] && (UNIT_W + 1)'(i) < unit_count);
+      if ((UNIT_W + 1)'(i) > unit_count) first_open[i] = 1'b0;
       if (first_open[i]) begin
         next_j   = next_j | (base_j + NB_W'(i));
         next_off = next_off | (base_off + znext_q[i]);
       end
     end
 
-    // Give each lane half its block
+    // Give each block slot of a lane its unit, counted from the first block
     for (int l = 0; l < LANES; l++) begin
-      for (int h = 0; h < 2; h++) begin
-        if (split_q) unit_index[l][h] = UNIT_W'(LANES * h + l) - base_j[UNIT_W-1:0];
-        else unit_index[l][h] = {1'b0, LANE_W'(l) - base_j[LANE_W-1:0]};
-        unit_whole[l][h] = whole[(UNIT_W+1)'(unit_index[l][h])];
-        unit_store[l][h] = touch[(UNIT_W+1)'(unit_index[l][h])] &&
-            !whole[(UNIT_W+1)'(unit_index[l][h])];
-        pos = base_off + zwin_q[h][(UNIT_W+1)'(unit_index[l][h])];
-        place_window(pos, unit_amt[l][h], unit_zero[l][h]);
-        column = base_j + NB_W'(unit_index[l][split_q?h : 0]);
-        unit_word[l][h] = LANE_WORD_W'(column >> LANE_W);
+      for (int g = 0; g < int'(SEGS); g++) begin
+        logic [LANE_W+1:0] quad_index;
+        logic [  LANE_W:0] half_index;
+        logic [LANE_W-1:0] lane_index;
+        quad_index = (LANE_W + 2)'(LANES * g + l) - base_j[LANE_W+1:0];
+        half_index = (LANE_W + 1)'(LANES * (g % 2) + l) - base_j[LANE_W:0];
+        lane_index = LANE_W'(l) - base_j[LANE_W-1:0];
+        if (quad_q) slot_index[l][g] = UNIT_W'(quad_index);
+        else if (split_q) slot_index[l][g] = UNIT_W'(half_index);
+        else slot_index[l][g] = UNIT_W'(lane_index);
+        column = base_j + NB_W'(slot_index[l][g]);
+        unit_word[l][g] = LANE_WORD_W'(column >> LANE_W);
       end
     end
 
-    // The block after the last lane may start here and finish in the next slot
-    extra_index = split_q ? (UNIT_W + 1)'(UNITS) : (UNIT_W + 1)'(LANES);
+    // Give each segment of a lane its part of a block
+    for (int l = 0; l < LANES; l++) begin
+      for (int q = 0; q < int'(SEGS); q++) begin
+        unit_index[l][q] = slot_index[l][slot_of(q, split_q, quad_q)];
+        unit_whole[l][q] = whole[(UNIT_W+1)'(unit_index[l][q])];
+        unit_store[l][q] = touch[(UNIT_W+1)'(unit_index[l][q])] &&
+            !whole[(UNIT_W+1)'(unit_index[l][q])];
+        pos = base_off + zwin_q[q][(UNIT_W+1)'(unit_index[l][q])];
+        place_window(pos, unit_amt[l][q], unit_zero[l][q]);
+      end
+    end
+
+    // The block after the last unit may start here and finish in the next slot
+    extra_index = unit_count;
     extra_store = touch[extra_index];
-    for (int h = 0; h < 2; h++) begin
-      pos = base_off + zwin_q[h][extra_index];
-      place_window(pos, extra_amt[h], extra_zero[h]);
+    for (int q = 0; q < int'(SEGS); q++) begin
+      pos = base_off + zwin_q[q][extra_index];
+      place_window(pos, extra_amt[q], extra_zero[q]);
     end
   end
 
@@ -351,12 +423,12 @@ module czf_encoder
   beat_t e1_data;
   beat_t e1_carry;
   logic e1_end;
-  amt_t e1_amt[LANES][2];
-  logic e1_zero[LANES][2];
-  logic e1_whole[LANES][2];
-  logic e1_store[LANES][2];
-  amt_t e1_extra_amt[2];
-  logic e1_extra_zero[2];
+  amt_t e1_amt[LANES][SEGS];
+  logic e1_zero[LANES][SEGS];
+  logic e1_whole[LANES][SEGS];
+  logic e1_store[LANES][SEGS];
+  amt_t e1_extra_amt[SEGS];
+  logic e1_extra_zero[SEGS];
   logic e1_extra_store;
   logic [UNIT_W-1:0] e1_extra_unit;
 
@@ -383,43 +455,46 @@ module czf_encoder
   end
 
   logic [EXT_W-1:0] e1_ext;
-  half_t extracted[LANES][2];
-  half_t extra_part[2];
-  half_t assembly[LANES][2];
+  seg_t extracted[LANES][SEGS];
+  seg_t extra_part[SEGS];
+  seg_t assembly[LANES][SEGS];
   block_t joined[LANES];
+  int extra_slot;
 
   assign e1_ext = {{Z_MAX{1'b0}}, e1_data, e1_carry};
 
   always_comb begin
-    for (int h = 0; h < 2; h++) begin
-      extra_part[h] = e1_extra_zero[h] ? '0 :
-          half_t'(e1_ext >> e1_extra_amt[h]) & hmask_q[h*HALF+:HALF];
+    for (int q = 0; q < int'(SEGS); q++) begin
+      extra_part[q] = e1_extra_zero[q] ? '0 :
+          seg_t'(e1_ext >> e1_extra_amt[q]) & smask_q[q*SEG_W+:SEG_W];
       for (int l = 0; l < LANES; l++) begin
-        extracted[l][h] = e1_zero[l][h] ? '0 :
-            half_t'(e1_ext >> e1_amt[l][h]) & hmask_q[h*HALF+:HALF];
+        extracted[l][q] = e1_zero[l][q] ? '0 :
+            seg_t'(e1_ext >> e1_amt[l][q]) & smask_q[q*SEG_W+:SEG_W];
       end
     end
     for (int l = 0; l < LANES; l++) begin
-      joined[l] = {assembly[l][1] | extracted[l][1], assembly[l][0] | extracted[l][0]};
+      for (int q = 0; q < int'(SEGS); q++)
+      joined[l][q*SEG_W+:SEG_W] = assembly[l][q] | extracted[l][q];
     end
+    extra_slot = quad_q ? int'(e1_extra_unit[LANE_W+:2]) : (split_q ? int'(e1_extra_unit[LANE_W]) : 0);
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int l = 0; l < LANES; l++) begin
-        assembly[l][0] <= '0;
-        assembly[l][1] <= '0;
+        for (int q = 0; q < int'(SEGS); q++) assembly[l][q] <= '0;
       end
     end else if (adv && e1_v) begin
       for (int l = 0; l < LANES; l++) begin
-        for (int h = 0; h < 2; h++) begin
-          if (e1_whole[l][h]) begin
-            if (e1_extra_store && LANE_W'(l) == e1_extra_unit[LANE_W-1:0] &&
-                (!split_q || h == 32'(e1_extra_unit[LANE_W])))
-              assembly[l][h] <= extra_part[h];
-            else assembly[l][h] <= '0;
-          end else if (e1_store[l][h]) begin
-            assembly[l][h] <= assembly[l][h] | extracted[l][h];
+        for (int q = 0; q < int'(SEGS); q++) begin
+          if (e1_whole[l][q]) begin
+            if (e1_extra_store && LANE_W'(l) == e1_extra_unit[LANE_W-1:0] && slot_of(
+                    q, split_q, quad_q
+                ) == extra_slot)
+              assembly[l][q] <= extra_part[q];
+            else assembly[l][q] <= '0;
+          end else if (e1_store[l][q]) begin
+            assembly[l][q] <= assembly[l][q] | extracted[l][q];
           end
         end
       end
@@ -429,10 +504,10 @@ module czf_encoder
   // Rotate each block by every shift of its column
   logic e2_end;
   block_t e2_block[LANES];
-  logic e2_whole[LANES][2];
-  entry_t e2_entry[LANES][2][WEIGHT];
-  logic e2_used[LANES][2][WEIGHT];
-  logic [SHIFT_W-1:0] e2_wrap[LANES][2][WEIGHT];
+  logic e2_whole[LANES][SEGS];
+  entry_t e2_entry[LANES][SEGS][WEIGHT];
+  logic e2_used[LANES][SEGS][WEIGHT];
+  logic [SHIFT_W-1:0] e2_wrap[LANES][SEGS][WEIGHT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) e2_v <= 1'b0;
@@ -444,12 +519,14 @@ module czf_encoder
       e2_end   <= e1_end;
       e2_block <= joined;
       e2_whole <= e1_whole;
-      e2_entry <= read_entry;
-      e2_used  <= read_valid;
       for (int l = 0; l < LANES; l++) begin
-        for (int h = 0; h < 2; h++) begin
+        for (int q = 0; q < int'(SEGS); q++) begin
           for (int e = 0; e < WEIGHT; e++) begin
-            e2_wrap[l][h][e] <= SHIFT_W'(z_q - Z_W'(read_entry[l][h][e].shift));
+            e2_entry[l][q][e] <= read_entry[l][slot_of(q, split_q, quad_q)][e];
+            e2_used[l][q][e] <= read_valid[l][slot_of(q, split_q, quad_q)][e];
+            e2_wrap[l][q][e] <= SHIFT_W'(z_q - Z_W'(read_entry[l][slot_of(
+                q, split_q, quad_q
+            )][e].shift));
           end
         end
       end
@@ -461,14 +538,13 @@ module czf_encoder
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
       for (int e = 0; e < WEIGHT; e++) begin
-        rotated[l][e] = rotate(
-          e2_block[l],
-          e2_entry[l][0][e].shift,
-          e2_wrap[l][0][e],
-          e2_entry[l][1][e].shift,
-          e2_wrap[l][1][e],
-          split_q
-        ) & hmask_q;
+        seg_shift_t shifts;
+        seg_shift_t wraps;
+        for (int q = 0; q < int'(SEGS); q++) begin
+          shifts[q] = e2_entry[l][q][e].shift;
+          wraps[q]  = e2_wrap[l][q][e];
+        end
+        rotated[l][e] = rotate(e2_block[l], shifts, wraps, split_q, quad_q) & smask_q;
       end
     end
   end
@@ -476,9 +552,9 @@ module czf_encoder
   // Add the rotated blocks into the row accumulators
   logic e3_end;
   block_t e3_rot[LANES][WEIGHT];
-  logic [ROW_W-1:0] e3_row[LANES][WEIGHT][2];
-  logic e3_take[LANES][WEIGHT][2];
-  logic e3_whole[LANES][2];
+  logic [ROW_W-1:0] e3_row[LANES][WEIGHT][SEGS];
+  logic e3_take[LANES][WEIGHT][SEGS];
+  logic e3_whole[LANES][SEGS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) e3_v <= 1'b0;
@@ -492,9 +568,9 @@ module czf_encoder
       e3_whole <= e2_whole;
       for (int l = 0; l < LANES; l++) begin
         for (int e = 0; e < WEIGHT; e++) begin
-          for (int h = 0; h < 2; h++) begin
-            e3_row[l][e][h]  <= e2_entry[l][split_q?h : 0][e].row;
-            e3_take[l][e][h] <= e2_v && e2_whole[l][h] && e2_used[l][split_q?h : 0][e];
+          for (int q = 0; q < int'(SEGS); q++) begin
+            e3_row[l][e][q]  <= e2_entry[l][q][e].row;
+            e3_take[l][e][q] <= e2_v && e2_whole[l][q] && e2_used[l][q][e];
           end
         end
       end
@@ -509,10 +585,10 @@ module czf_encoder
       contrib[i] = '0;
       for (int l = 0; l < LANES; l++) begin
         for (int e = 0; e < WEIGHT; e++) begin
-          if (e3_take[l][e][0] && e3_row[l][e][0] == ROW_W'(i))
-            contrib[i] = contrib[i] ^ (e3_rot[l][e] & LOW_HALF);
-          if (e3_take[l][e][1] && e3_row[l][e][1] == ROW_W'(i))
-            contrib[i] = contrib[i] ^ (e3_rot[l][e] & HIGH_HALF);
+          for (int q = 0; q < int'(SEGS); q++) begin
+            if (e3_take[l][e][q] && e3_row[l][e][q] == ROW_W'(i))
+              contrib[i] = contrib[i] ^ (e3_rot[l][e] & SEG_MASK[q]);
+          end
         end
       end
     end
@@ -534,7 +610,7 @@ module czf_encoder
     end
   end
 
-  // Fold the halves and form p and the row prefixes
+  // Fold the parts and form p and the row prefixes
   block_t folded[MB_MAX];
   block_t prefix_d[MB_MAX];
   block_t p1_p;
@@ -543,8 +619,14 @@ module czf_encoder
 
   always_comb begin
     for (int i = 0; i < MB_MAX; i++) begin
-      if (split_q) folded[i] = {{HALF{1'b0}}, lambda[i][HALF-1:0] ^ lambda[i][Z_MAX-1:HALF]};
-      else folded[i] = lambda[i];
+      folded[i] = '0;
+      if (quad_q) begin
+        for (int q = 0; q < int'(SEGS); q++) folded[i][SEG_W-1:0] ^= lambda[i][q*SEG_W+:SEG_W];
+      end else if (split_q) begin
+        folded[i][2*SEG_W-1:0] = lambda[i][2*SEG_W-1:0] ^ lambda[i][Z_MAX-1:2*SEG_W];
+      end else begin
+        folded[i] = lambda[i];
+      end
     end
     // Prefix XOR in log depth
     prefix_d = folded;
@@ -577,7 +659,9 @@ module czf_encoder
   // Form q_i from the prefix, P^a(p) and p from row x on
   block_t p_rot;
 
-  assign p_rot = rotate(p1_p, par_a, SHIFT_W'(z_q - Z_W'(par_a)), '0, '0, 1'b0) & zmask_q;
+  assign p_rot = rotate(
+      p1_p, {SEGS{par_a}}, {SEGS{SHIFT_W'(z_q - Z_W'(par_a))}}, 1'b0, 1'b0
+  ) & zmask_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -627,9 +711,9 @@ module czf_encoder
       e0_v && carry_v |-> e0.has_sys && !e0.sys_first)
   else $error("czf_encoder: held-over run not continued by the next slot");
 
-  // Accumulators take only whole blocks, at most one per row from each lane half
+  // Accumulators take only whole blocks, at most one per row from each segment
   for (genvar l = 0; l < LANES; l++) begin : g_check_lane
-    for (genvar h = 0; h < 2; h++) begin : g_check_half
+    for (genvar h = 0; h < SEGS; h++) begin : g_check_segment
       for (genvar e = 0; e < WEIGHT; e++) begin : g_check_entry
         assert property (@(posedge clk) disable iff (!rst_n)
             e3_v && e3_take[l][e][h] |-> e3_whole[l][h])

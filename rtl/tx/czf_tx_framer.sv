@@ -86,16 +86,21 @@ module czf_tx_framer
   span_t join_min;
 
   // Two runs may share a piece only when the second run, with the next beat,
-  // has at most one whole block per lane (half lane below Z_MAX/2). That holds
-  // when it starts at 2*LINE_W + 1 - (UNITS + 1)*Z or later.
+  // has at most one whole block per encoder unit (a lane holds four blocks up
+  // to Z_MAX/4 and two up to Z_MAX/2). That holds when it starts at
+  // 2*LINE_W + 1 - (UNITS + 1)*Z or later.
+  logic [7:0] join_units;
+
+  assign join_units = (32'(hdr.z) <= CFG.Z_MAX / 4) ? 8'(4 * CFG.LANES + 1) :
+      (32'(hdr.z) <= CFG.Z_MAX / 2) ? 8'(2 * CFG.LANES + 1) : 8'(CFG.LANES + 1);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       k_len <= '0;
       n_len <= '0;
       join_min <= '0;
     end else begin
-      join_min <= span_t'(2 * LINE_W + 1) - span_t'(32'(hdr.z) <= CFG.Z_MAX / 2 ?
-          2 * CFG.LANES + 1 : CFG.LANES + 1) * span_t'(hdr.z);
+      join_min <= span_t'(2 * LINE_W + 1) - span_t'(join_units) * span_t'(hdr.z);
       k_len <= span_t'(hdr.kb) * span_t'(hdr.z);
       n_len <= span_t'(hdr.nb) * span_t'(hdr.z);
     end

@@ -42,25 +42,34 @@ and the software register header is [sw/czf_regs.h](sw/czf_regs.h).
 ## Build and test
 
 You need Verilator 5, slang, Yosys with `read_slang`, a C++17 compiler, GNU
-make and Python 3. The test command is:
+make, ccache and Python 3. The test command, which CI runs, is:
 
 ```
-make lint elab test
+make ci
 ```
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
-| `make elab` | Yosys reads the whole design and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, core, transmit, framer, output and top-level testbenches |
+| `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
+| `make test` | Default code check, model self-checks, and the core, transmit, framer, output and top-level testbenches |
+| `make mutants-ci` | The deliberate test bugs of the units whose own tests pass, each in a copy of the tree |
+| `make ci` | All four above |
 | `make accuracy` | Frame error rate of the bit-exact model against a floating-point layered sum-product decoder (outside CI) |
 | `make synth` | Unit-by-unit synthesis to ASAP7 and static timing at the slow corner (outside CI) |
+| `make formal` | SymbiYosys proofs of in-order release and exclusive ownership (outside CI) |
 | `make code` | Regenerates the default code tables |
+
+The documents are in `doc/`: the interface specification, the design, the
+decoder core, the transmit and receive units, the default code, the accuracy
+run, the synthesis run, the formal proofs and the design review.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
+RESULTS_TABLE
 
 ## Known issues
 
+KNOWN_ISSUES
