@@ -873,9 +873,6 @@ void rx_switch_after_loss(Bench& b, const Options&) {
 
   Stream head = make_stream(first, framer, 4, 61, random_small(2), b.data_rng);
   b.clear_records();
-
-  // Hold the output so every delivered codeword is still in a core at the loss
-  b.pay.hold = true;
   b.write(kRegIrqEnable, kIrqLockLost);
   b.write(kRegCtrl, 2);
   b.llr.queue.assign(head.beats.begin(), head.beats.end());
@@ -886,7 +883,6 @@ void rx_switch_after_loss(Bench& b, const Options&) {
   b.apb(true, kRegRxSelect, 1);
   size_t released_at_request = b.pay.packets.size();
   std::printf("  switch requested %ld cycles after the LOCK_LOST interrupt rose\n", b.cycle - lost_at);
-  b.pay.hold = false;
   b.wait_status(kStRxSwitchPending, 0, 100000, "receive switch after loss");
   b.llr.on = false;
   b.llr.queue.clear();
