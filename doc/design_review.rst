@@ -210,3 +210,44 @@ valid rules) were reviewed again from the documents alone.
      - The sweep pushes nothing and writes neither check store, as the RTL
        already did. The documents now say so.
      - ``make test-core`` limit cases with the Q buffer assertions on.
+
+Results
+-------
+
+The rows above were checked on the RTL by the runs below. A row whose test has
+not run says so.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rows
+     - Result
+   * - 1, 3, 4, 11, 12, 13, 19
+     - ``make test-core`` passes every case (shared columns read at the
+       earliest legal cycle, stops at every layer position back to back, limit
+       cases corrected late and uncorrectable, row weight 32 with eight
+       circulants in one lane), and the measured 30 cycles per iteration equal
+       the generator's count.
+   * - 2
+     - ``make synth``: the check-node unit and the core datapath meet
+       1.875 ns, and the core control misses by 349 ps.
+   * - 5, 15
+     - ``mode_rx_switch`` passes. The switch in the cycle after a loss of lock
+       with every core busy is not covered, because the test cannot set up
+       that state (known issue).
+   * - 6, 16
+     - The register tests of ``make test-top`` pass (``reg_select_rules``,
+       ``reg_framer_cfg``, ``reg_profile_refusals``).
+   * - 7, 8
+     - ``make test-tx`` and ``make test-top`` show the line busy every cycle at
+       Z = 17, 64, 100 and 256 with every codeword at zero syndrome. The
+       receive rate at Z = 64 and 128 is 0.9996 beats per cycle (known issue).
+   * - 9
+     - ``make test-top``: 102.3 Gb/s and 307 cycles.
+   * - 10
+     - Cell counts at the layout configuration have not been recorded yet.
+   * - 14, 18
+     - ``mode_tx_enable_toggle``, ``mode_rx_enable_toggle`` and the ``disable``
+       and ``dry_source`` cases of ``make test-tx`` pass.
+   * - 17
+     - Not fixed. Listed as a known issue.

@@ -68,8 +68,55 @@ run, the synthesis run, the formal proofs and the design review.
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
-RESULTS_TABLE
+| Cycles per iteration, default code | at most 30 (aim 28) | 30 | `make test-core` |
+| Core time per default codeword at 8 iterations | at most 261 (aim 240) | 260 cycles | `make test-core` |
+| Payload throughput, 64 default codewords at 8 iterations | at least 100 Gb/s | 102.3 Gb/s | `make test-top` |
+| Latency, last LLR to last payload bit, input at 125 Gb/s | at most 320 cycles | 307 cycles (476 at the full input rate) | `make test-top` |
+| Bit-exact model against floating-point sum-product at FER 1e-2 | within 0.3 dB | 0.10 dB | `make accuracy` |
+| Framer lock from a random offset at a sign-bit error rate of 2e-2 | within 4 superframes | 3.01 superframes | `make test-framer` |
+| False losses of lock over 1,000 superframes at 2e-2 | none | none | `make test-framer` |
+| Transmit line busy while payload is offered, Z = 17, 64, 100, 256 | every cycle | every cycle | `make test-tx`, `make test-top` |
+| Receive input rate, Z = 64 and 128 | every cycle | 0.9996 beats per cycle | `make test-top` |
+| Slow-corner slack, QSN at full size | at least 0 | +345 ps | `make synth` |
+| Slow-corner slack, check-node unit at full size | at least 0 | +104 ps | `make synth` |
+| Slow-corner slack, core datapath (two lanes) at full size | at least 0 | +354 ps | `make synth` |
+| Slow-corner slack, core control at full size | at least 0 | -349 ps | `make synth` |
 
 ## Known issues
 
-KNOWN_ISSUES
+Each line is a failing test, a missed target or a part not yet built.
+
+- `reg_access_rules` (`make test-top`, expected failure): after a receive
+  disable in hunt, `STATUS.RX_IDLE` rises one cycle after `RX_STATE` shows off.
+- `rate_rx_z64` and `rate_rx_z128` (`make test-top`, expected failures): the
+  receive input takes 0.9996 beats per cycle instead of every cycle.
+- `mode_rx_switch_after_loss` (`make test-top`, expected failure): the test
+  cannot keep six cores busy at the loss of lock, so the receive switch after a
+  loss of lock (design review finding 5) is not covered at the top level.
+- Transmit line rate misses for a codeword shorter than one beat (Z = 16,
+  n = 128): the line is busy 50% of the cycles (`make test-tx`).
+- The default code models 30 cycles per iteration against the aim of 28, and a
+  codeword takes 260 cycles of core time against the aim of 240. A codeword that
+  reaches the iteration limit with every layer flag clear and passes the limit
+  sweep costs a sweep of the whole iteration, about 277 cycles as computed from
+  the documents (not measured).
+- Timing: core control misses 1.875 ns by 349 ps at the slow corner
+  (`make synth`). The encoder, the hunt correlators, the dispatcher, the output
+  unit and the registers have not been timed yet, and the whole full-size design
+  has not been synthesized.
+- `make elab` reads the whole design in the layout configuration. The
+  full-size elaboration needed more than 9 GB and did not finish here.
+- Mutant m28 (core unload busy flag) survives `make test-core`. The transmit
+  share of the mutants runs in CI for the first time with this release. The
+  shares of the receive, register and output units wait for their own tests.
+- The long top-level runs (`make test-top-long`: all 256 offsets, all 336
+  accuracy codewords, 1,000 superframes at 2e-2) have not been run. Not tested
+  at the top level: an interrupt cause set in the cycle of its clear, counter
+  wrap, and a `CTRL` enable refused for the alignment length.
+- The formal proofs (`make formal`) run outside CI.
+- Not built yet: `make pnr`, the coverage target and its cover points.
+- In the layout configuration (Z_MAX 64) the preloaded default code (Z = 256)
+  cannot be decoded, and that configuration is only linted, elaborated and
+  synthesized.
+- The validator takes more than 600 cycles when software reads entries of the
+  profile under validation, one cycle per read.
