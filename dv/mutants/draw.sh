@@ -77,7 +77,12 @@ draw() {
 }
 
 [ -f "$table" ] || printf 'id\tfile\tline\told\tnew\ttest\n' > "$table"
-next=$(grep -c -v -e '^#' -e '^id' "$table")
-next=$((next + 1))
-draw "$control_files" control
-draw "$datapath_files" datapath
+next=$(grep -o '^m[0-9]*' "$table" | tr -d m | sort -n | tail -1)
+next=$((10#${next:-0} + 1))
+for group in ${3:-control datapath}; do
+  if [ "$group" = control ]; then
+    draw "$control_files" control
+  else
+    draw "$datapath_files" datapath
+  fi
+done

@@ -31,11 +31,12 @@ run_one() {
   if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     local matches
     matches=$(OLD="$old" awk '$0 == ENVIRON["OLD"] { print NR }' "$copy/$file")
-    if [ "$(printf '%s\n' "$matches" | grep -c .)" -ne 1 ]; then
-      echo "mutant $id: GONE ($file no longer holds the drawn text once)"
+    if [ -z "$matches" ]; then
+      echo "mutant $id: GONE ($file no longer holds the drawn text)"
       return 0
     fi
-    line=$matches
+    line=$(printf '%s\n' $matches | awk -v want="$line" \
+      '{ d = $1 - want; if (d < 0) d = -d; if (best == "" || d < best) { best = d; pick = $1 } } END { print pick }')
   fi
   NEW="$new" awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
     "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"

@@ -106,9 +106,13 @@ Each line is a failing test, a missed target or a part not yet built.
   has not been synthesized.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
-- Mutant m28 (core unload busy flag) survives `make test-core`. The transmit
-  share of the mutants runs in CI for the first time with this release. The
-  shares of the receive, register and output units wait for their own tests.
+- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs): the core,
+  transmit and framer shares run in CI. Of the core share, six were killed and
+  m28 (core unload busy flag) survives `make test-core`. The transmit and
+  framer shares run for the first time in this landing's CI. The six rows
+  whose test is the six-core top-level suite (dispatcher, registers and
+  validator) are not in CI, because each needs its own build of the whole top
+  level (about 16 minutes here), and have not been run.
 - The long top-level runs (`make test-top-long`: all 256 offsets, all 336
   accuracy codewords, 1,000 superframes at 2e-2) have not been run. Not tested
   at the top level: an interrupt cause set in the cycle of its clear, counter
