@@ -12,8 +12,8 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_hunt \
   czf_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
   czf_profile
-SYN_RUNS_LAYOUT ?= czf_core czf_core_logic czf_tx czf_rx_framer czf_dispatch czf_output \
-  czf_regs czf_profile czf_top_logic
+SYN_RUNS_LAYOUT ?= czf_core_macro czf_core czf_core_logic czf_tx czf_rx_framer czf_dispatch \
+  czf_output czf_regs czf_profile czf_top_logic
 
 # File lists by area
 SYN_F_CORE = rtl/common.f rtl/core.f
@@ -33,10 +33,25 @@ SYN_F_czf_core_dp_lanes2 = $(SYN_F_CORE)
 SYN_CFG_czf_core_dp_lanes2 = NUM_CORES:6,Z_MAX:256,LANES:2,NB_MAX:16,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:8,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
 SYN_RAM_czf_core_dp_lanes2 = macro
 SYN_RAM_czf_core_unload = macro
+SYN_TOP_czf_core_macro = czf_core
+SYN_F_czf_core_macro = $(SYN_F_CORE)
+SYN_RAM_czf_core_macro = macro
 SYN_TOP_czf_core_logic = czf_core
 SYN_F_czf_core_logic = $(SYN_F_CORE)
 SYN_RAM_czf_core_logic = blackbox
 SYN_F_czf_hunt = $(SYN_F_RX)
+
+# RAM wrapper shapes of one core at the layout size, counted as flop arrays
+SYN_RAMS_LAYOUT = czf_ram_input czf_ram_app czf_ram_sign czf_ram_bits czf_ram_queue \
+  czf_ram_check czf_ram_layer
+SYN_PARAMS_czf_ram_input = WIDTH=320 DEPTH=8
+SYN_PARAMS_czf_ram_app = WIDTH=512 DEPTH=8 WRITE_THROUGH=1
+SYN_PARAMS_czf_ram_sign = WIDTH=64 DEPTH=64
+SYN_PARAMS_czf_ram_bits = WIDTH=64 DEPTH=8
+SYN_PARAMS_czf_ram_queue = WIDTH=652 DEPTH=9 WRITE_THROUGH=1
+SYN_PARAMS_czf_ram_check = WIDTH=1088 DEPTH=16
+SYN_PARAMS_czf_ram_layer = WIDTH=660 DEPTH=16
+$(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN_F_$(ram) = rtl/common.f))
 SYN_F_czf_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_framer = $(SYN_F_TX)
 SYN_F_czf_tx_gearbox = $(SYN_F_TX)
@@ -69,7 +84,7 @@ syn_run = @run=$(notdir $(@D)); out=$(@D); mkdir -p $$out; \
   TMPDIR=/tmp SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_LAYOUT=$(2) \
     SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
     SYN_FILELISTS="$(call syn_setting,F,$(notdir $(@D)),rtl/czf.f)" \
-    SYN_CFG="$(SYN_CFG_$(notdir $(@D)))" \
+    SYN_CFG="$(SYN_CFG_$(notdir $(@D)))" SYN_PARAMS="$(SYN_PARAMS_$(notdir $(@D)))" \
     SYN_RAM=$(call syn_setting,RAM,$(notdir $(@D)),flops) \
     yosys -q -l $$out/synth.log -c syn/synth.tcl > /dev/null || \
     { echo "synth: $$run failed, see $$out/synth.log"; exit 1; }; \

@@ -47,6 +47,9 @@ if {[env_or SYN_LAYOUT 0] eq "1"} {
 if {[env_or SYN_CFG ""] ne ""} {
   lappend options -G "CFG='{$::env(SYN_CFG)}"
 }
+foreach parameter [env_or SYN_PARAMS ""] {
+  lappend options -G $parameter
+}
 if {$ram eq "blackbox"} {
   lappend options --blackboxed-module czf_ram_1r1w
 }
