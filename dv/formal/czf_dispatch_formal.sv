@@ -7,14 +7,14 @@ module czf_dispatch_formal
     parameter bit CHECK_OWNER = 1'b1,
     parameter bit CHECK_BLOCKS = 1'b1
 ) (
-    input logic                     clk,
-    input logic                     reset_request,
-    input logic [Z_W-1:0]           profile_z,
-    input logic [MB_W-1:0]          profile_mb,
-    input logic [NB_W-1:0]          profile_nb,
-    input logic                     beat_valid,
-    input logic [CFG.NUM_CORES-1:0] ibuf_free,
-    input logic [CFG.NUM_CORES-1:0] core_idle,
+    input logic                                    clk,
+    input logic                                    reset_request,
+    input logic [          Z_W-1:0]                profile_z,
+    input logic [         MB_W-1:0]                profile_mb,
+    input logic [         NB_W-1:0]                profile_nb,
+    input logic                                    beat_valid,
+    input logic [CFG.NUM_CORES-1:0]                ibuf_free,
+    input logic [CFG.NUM_CORES-1:0]                core_idle,
     input logic [CFG.NUM_CORES-1:0][CFG.TAG_W-1:0] decode_tag
 );
 
@@ -98,19 +98,18 @@ module czf_dispatch_formal
   assume property (@(posedge clk) !started || rx_hdr == hdr_before
       || (dispatch_idle && !beat_valid));
 
-  // Drop ibuf_free in the cycle after a commit, and only then
+  // Drop ibuf_free in the cycle after a commit
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_before <= '0;
+      free_before   <= '0;
       commit_before <= '0;
     end else begin
-      free_before <= ibuf_free;
+      free_before   <= ibuf_free;
       commit_before <= ibuf_commit;
     end
   end
 
   assume property (@(posedge clk) (commit_before & ibuf_free) == '0);
-  assume property (@(posedge clk) (free_before & ~commit_before & ~ibuf_free) == '0);
 
   // Track the open codeword, its owner and its next block
   always_comb begin
@@ -120,7 +119,8 @@ module czf_dispatch_formal
       if (ibuf_wr_valid[core]) write_core = CORE_W'(core);
     end
     write_blocks = '0;
-    for (int lane = 0; lane < LANES; lane++) write_blocks = write_blocks + STEP_W'(ibuf_wr.enable[lane]);
+    for (int lane = 0; lane < LANES; lane++)
+    write_blocks = write_blocks + STEP_W'(ibuf_wr.enable[lane]);
   end
 
   // Expect the next blocks in order, block 8*address+lane on each lane
@@ -128,10 +128,10 @@ module czf_dispatch_formal
     in_order = (write_blocks != '0);
     expect_enable = '0;
     for (int step = 0; step < LANES; step++) begin
-      logic [NB_W-1:0] block;
+      logic [  NB_W-1:0] block;
       logic [LANE_W-1:0] lane;
       block = next_block + NB_W'(step);
-      lane = block[LANE_W-1:0];
+      lane  = block[LANE_W-1:0];
       if (STEP_W'(step) < write_blocks) begin
         expect_enable[lane] = 1'b1;
         if (ibuf_wr.address[lane] != block[LANE_W+:WORD_W]) in_order = 1'b0;
@@ -191,12 +191,11 @@ module czf_dispatch_formal
       && ibuf_desc.nb == rx_hdr.nb && ibuf_desc.kb == rx_hdr.kb));
 
   // A step plan writes the blocks from start on, in order, and ends the codeword at nb
-  function automatic logic plan_ok(input logic [LANES-1:0] enable,
-                                   input logic [LANES-1:0][WORD_W-1:0] address, input logic first,
-                                   input logic cw_end, input logic [NB_W-1:0] after_block,
-                                   input logic [NB_W-1:0] after_left,
-                                   input logic [LINE_OFFSET_W:0] after_room,
-                                   input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb);
+  function automatic logic plan_ok(
+      input logic [LANES-1:0] enable, input logic [LANES-1:0][WORD_W-1:0] address,
+      input logic first, input logic cw_end, input logic [NB_W-1:0] after_block,
+      input logic [NB_W-1:0] after_left, input logic [LINE_OFFSET_W:0] after_room,
+      input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb);
     logic ok;
     logic [STEP_W-1:0] count;
     logic [NB_W:0] stop;
@@ -217,7 +216,8 @@ module czf_dispatch_formal
       end
     end
     if (cw_end) ok = ok && (after_block == '0) && (after_left == nb);
-    else ok = ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop))
+    else
+      ok = ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop))
         && (after_room != '0) && (32'(after_room) <= LINE_W);
     return ok;
   endfunction
@@ -270,15 +270,27 @@ module czf_dispatch_formal
         || (!u_dispatch.plan_now.cw_end || 32'(u_dispatch.plan_now.next_room) == LINE_W)
         && (!u_dispatch.plan_next.cw_end || 32'(u_dispatch.plan_next.next_room) == LINE_W));
     assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_now.lane_enable, u_dispatch.plan_now.lane_address,
-        u_dispatch.plan_now.first, u_dispatch.plan_now.cw_end, u_dispatch.plan_now.next_block,
-        u_dispatch.plan_now.next_left, u_dispatch.plan_now.next_room, now_start,
-        u_dispatch.profile_nb));
+        u_dispatch.plan_now.lane_enable,
+        u_dispatch.plan_now.lane_address,
+        u_dispatch.plan_now.first,
+        u_dispatch.plan_now.cw_end,
+        u_dispatch.plan_now.next_block,
+        u_dispatch.plan_now.next_left,
+        u_dispatch.plan_now.next_room,
+        now_start,
+        u_dispatch.profile_nb
+    ));
     assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_next.lane_enable, u_dispatch.plan_next.lane_address,
-        u_dispatch.plan_next.first, u_dispatch.plan_next.cw_end, u_dispatch.plan_next.next_block,
-        u_dispatch.plan_next.next_left, u_dispatch.plan_next.next_room, next_start,
-        u_dispatch.profile_nb));
+        u_dispatch.plan_next.lane_enable,
+        u_dispatch.plan_next.lane_address,
+        u_dispatch.plan_next.first,
+        u_dispatch.plan_next.cw_end,
+        u_dispatch.plan_next.next_block,
+        u_dispatch.plan_next.next_left,
+        u_dispatch.plan_next.next_room,
+        next_start,
+        u_dispatch.profile_nb
+    ));
 
     // Write every block of a codeword once, in order, then commit
     assert property (@(posedge clk) !write || in_order);

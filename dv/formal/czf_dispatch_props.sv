@@ -5,14 +5,14 @@ module czf_dispatch_props
 #(
     parameter czf_cfg_t CFG = CZF_CFG
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input czf_code_hdr_t                          rx_hdr,
-    input logic             [CFG.NUM_CORES-1:0]   ibuf_wr_valid,
-    input czf_ibuf_wr_t                           ibuf_wr,
-    input logic             [CFG.NUM_CORES-1:0]   ibuf_commit,
-    input czf_cw_desc_t                           ibuf_desc,
-    input czf_core_status_t [CFG.NUM_CORES-1:0]   core_status
+    input logic                                 clk,
+    input logic                                 rst_n,
+    input czf_code_hdr_t                        rx_hdr,
+    input logic             [CFG.NUM_CORES-1:0] ibuf_wr_valid,
+    input czf_ibuf_wr_t                         ibuf_wr,
+    input logic             [CFG.NUM_CORES-1:0] ibuf_commit,
+    input czf_cw_desc_t                         ibuf_desc,
+    input czf_core_status_t [CFG.NUM_CORES-1:0] core_status
 );
 
   localparam int unsigned CORES = CFG.NUM_CORES;
@@ -46,7 +46,8 @@ module czf_dispatch_props
     end
     for (int core = 0; core < CORES; core++) ibuf_free[core] = core_status[core].ibuf_free;
     write_blocks = '0;
-    for (int lane = 0; lane < LANES; lane++) write_blocks = write_blocks + STEP_W'(ibuf_wr.enable[lane]);
+    for (int lane = 0; lane < LANES; lane++)
+    write_blocks = write_blocks + STEP_W'(ibuf_wr.enable[lane]);
   end
 
   // Expect the next blocks of the codeword, block 8*address+lane on each lane
@@ -57,7 +58,7 @@ module czf_dispatch_props
       logic [NB_W:0] block;
       logic [LANE_W-1:0] lane;
       block = (NB_W + 1)'(next_block) + (NB_W + 1)'(step);
-      lane = block[LANE_W-1:0];
+      lane  = block[LANE_W-1:0];
       if (STEP_W'(step) < write_blocks) begin
         expect_enable[lane] = 1'b1;
         if ((NB_W + 1)'(ibuf_wr.address[lane]) != (block >> LANE_W)) in_order = 1'b0;

@@ -2,6 +2,7 @@
 release
 packets
 progress
+drain
 cover
 
 [options]
@@ -10,21 +11,25 @@ release: depth 3
 packets: mode prove
 packets: depth 3
 progress: mode bmc
-progress: depth 24
+progress: depth 19
+drain: mode bmc
+drain: depth 9
 cover: mode cover
 cover: depth 20
 
 [engines]
-release: smtbmc yices
-packets: smtbmc yices
+release: smtbmc boolector
+packets: smtbmc boolector
 progress: abc bmc3
+drain: abc bmc3
 cover: smtbmc yices
 
 [script]
-release: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
-packets: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
-progress: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 -G CHECK_PACKETS=0 -G CHECK_PROGRESS=1 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
-cover: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 -G CHECK_PROGRESS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+release: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+packets: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+progress: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PROGRESS=1 -G CHECK_GAP=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+drain: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PROGRESS=1 -G CHECK_WAIT=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+cover: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 prep -top czf_output_formal
 flatten
 techmap

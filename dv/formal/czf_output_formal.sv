@@ -7,16 +7,18 @@ module czf_output_formal
     parameter bit CHECK_RELEASE = 1'b1,
     parameter bit CHECK_PACKETS = 1'b1,
     parameter bit CHECK_PROGRESS = 1'b0,
-    parameter int unsigned RELEASE_BOUND = 19,
-    parameter int unsigned PACKET_BOUND = 12
+    parameter bit CHECK_WAIT = 1'b1,
+    parameter bit CHECK_GAP = 1'b1,
+    parameter int unsigned RELEASE_BOUND = 17,
+    parameter int unsigned PACKET_BOUND = 7
 ) (
     input logic                                    clk,
     input logic                                    reset_request,
     input logic [CFG.NUM_CORES-1:0]                res_valid,
     input logic [CFG.NUM_CORES-1:0][CFG.TAG_W-1:0] res_tag,
-    input logic [CFG.NUM_CORES-1:0][Z_W-1:0]       res_z,
-    input logic [CFG.NUM_CORES-1:0][NB_W-1:0]      res_kb,
-    input logic [CFG.NUM_CORES-1:0][AW_LEN_W-1:0]  res_align_len,
+    input logic [CFG.NUM_CORES-1:0][      Z_W-1:0] res_z,
+    input logic [CFG.NUM_CORES-1:0][     NB_W-1:0] res_kb,
+    input logic [CFG.NUM_CORES-1:0][ AW_LEN_W-1:0] res_align_len,
     input logic                                    m_axis_pay_tready
 );
 
@@ -125,25 +127,17 @@ module czf_output_formal
         && (32'(align_len) <= AW_MAX) && (32'(align_len) < 32'(kb) * 32'(z))));
 
     assume property (@(posedge clk) rst_n || !res_valid[core]);
-    assume property (@(posedge clk) !held[core] || (res_valid[core] && res_tag[core] == held_tag[core]
-        && res_z[core] == held_z[core] && res_kb[core] == held_kb[core]
-        && res_align_len[core] == held_align_len[core]));
+    assume property (@(posedge clk) !held[core] || (res_valid[core]
+        && res_tag[core] == held_tag[core] && res_z[core] == held_z[core]
+        && res_kb[core] == held_kb[core] && res_align_len[core] == held_align_len[core]));
     assume property (@(posedge clk) !res_valid[core] || legal);
 
     // Release only the waiting result with the next tag, and read only the oldest unreleased one
-    if (CHECK_RELEASE) begin : g_release
+    if (CHECK_RELEASE && !CHECK_PROGRESS) begin : g_release
       assert property (@(posedge clk) !res_release[core]
           || (res_valid[core] && res[core].desc.tag == expect_tag));
       assert property (@(posedge clk) obuf_rd[core] == '0
           || (res_valid[core] && res[core].desc.tag == expect_tag + TAG_W'(released)));
-    end
-  end
-
-  // Show distinct tags at any one time
-  for (genvar first = 0; first < CORES; first++) begin : g_first
-    for (genvar second = first + 1; second < CORES; second++) begin : g_second
-      assume property (@(posedge clk) !(res_valid[first] && res_valid[second])
-          || res[first].desc.tag != res[second].desc.tag);
     end
   end
 
@@ -160,11 +154,11 @@ module czf_output_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      expect_tag <= '0;
+      expect_tag   <= '0;
       packet_index <= '0;
-      outstanding <= '0;
-      wait_cycles <= '0;
-      gap_cycles <= '0;
+      outstanding  <= '0;
+      wait_cycles  <= '0;
+      gap_cycles   <= '0;
     end else begin
       if (released) expect_tag <= expect_tag + 1'b1;
       if (packet_done) packet_index <= packet_index + 1'b1;
@@ -215,7 +209,7 @@ module czf_output_formal
   logic [FIFO_DEPTH-1:0][CW_INDEX_W-1:0] stored_index;
 
   for (genvar slot = 0; slot < FIFO_DEPTH; slot++) begin : g_stored
-    assign stored_last[slot] = u_output.u_fifo.slots[slot][LAST_BIT];
+    assign stored_last[slot]  = u_output.u_fifo.slots[slot][LAST_BIT];
     assign stored_index[slot] = u_output.u_fifo.slots[slot][EVENT_W+:CW_INDEX_W];
   end
 
@@ -295,25 +289,30 @@ module czf_output_formal
       assert property (@(posedge clk) rate_ok);
     end
   end else begin : g_start
-    assume property (@(posedge clk) !at_start || ((&pipe_ok) && (&fifo_ok) && (&slot_ok)
-        && rate_ok && wait_cycles == '0 && gap_cycles == '0));
+    assume property (@(posedge clk) !at_start || ((&pipe_ok) && (&fifo_ok[3:0]) && rate_ok
+        && wait_cycles == '0 && gap_cycles == '0));
+    if (CHECK_GAP) begin : g_gap_start
+      assume property (@(posedge clk) !at_start || fifo_ok[4]);
+    end
   end
 
   // One release at a time
-  if (CHECK_RELEASE) begin : g_release
+  if (CHECK_RELEASE && !CHECK_PROGRESS) begin : g_release
     assert property (@(posedge clk) (res_release & (res_release - 1'b1)) == '0);
   end
 
   // End a packet only for a released codeword, in release order
-  if (CHECK_PACKETS) begin : g_packets
+  if (CHECK_PACKETS && !CHECK_PROGRESS) begin : g_packets
     assert property (@(posedge clk) !packet_done || outstanding != '0);
     assert property (@(posedge clk) !m_axis_pay_tvalid
         || m_axis_pay_tuser.cw_index == packet_index);
   end
 
   // Release and finish packets within a bound while the stream is ready
-  if (CHECK_PROGRESS) begin : g_progress
+  if (CHECK_PROGRESS && CHECK_WAIT) begin : g_wait
     assert property (@(posedge clk) 32'(wait_cycles) <= RELEASE_BOUND);
+  end
+  if (CHECK_PROGRESS && CHECK_GAP) begin : g_gap
     assert property (@(posedge clk) 32'(gap_cycles) <= PACKET_BOUND);
   end
 

@@ -4,8 +4,13 @@ module czf_output_props
   import czf_pkg::*;
 #(
     parameter czf_cfg_t CFG = CZF_CFG,
-    parameter int unsigned RELEASE_BOUND = 20,
-    parameter int unsigned PACKET_BOUND = 10
+    localparam int unsigned GROUP_W = (CFG.Z_MAX > CFG.LINE_W) ? CFG.Z_MAX : CFG.LINE_W,
+    localparam int unsigned GROUP_FIT = GROUP_W / CFG.Z_MAX,
+    localparam int unsigned GROUP_MIN = (GROUP_FIT > CFG.LANES) ? CFG.LANES : GROUP_FIT,
+    localparam int unsigned READS_MAX = (CFG.NB_MAX - 4 + GROUP_MIN - 1) / GROUP_MIN,
+    localparam bit PROVED = (CFG == CZF_CFG_LAYOUT),
+    parameter int unsigned RELEASE_BOUND = READS_MAX + 2 + (PROVED ? 0 : 8),
+    parameter int unsigned PACKET_BOUND = 7 + (PROVED ? 0 : 8)
 ) (
     input logic                               clk,
     input logic                               rst_n,

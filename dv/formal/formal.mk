@@ -2,7 +2,8 @@
 
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
-FORMAL_JOBS := czf_output:release czf_output:packets czf_output:progress czf_output:cover \
+FORMAL_JOBS := czf_output:release czf_output:packets czf_output:progress czf_output:drain \
+  czf_output:cover \
   czf_dispatch:owner czf_dispatch:blocks czf_dispatch:cover
 
 .PHONY: formal

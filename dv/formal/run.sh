@@ -1,16 +1,12 @@
 #!/usr/bin/env bash
 # Formal job runner
-#
-# Usage: run.sh OUT_DIR UNIT:TASK...
-# Runs each SymbiYosys task of dv/formal/UNIT.sby into OUT_DIR/UNIT_TASK and
-# prints one line per job. Anything but PASS (a failed, undecided or timed-out
-# proof, or a tool error) fails the run.
 set -u
 
 out_dir=$1
 shift
 limit=${FORMAL_TIMEOUT:-600}
 failed=0
+mkdir -p "$out_dir"
 
 for job in "$@"; do
   unit=${job%%:*}
@@ -33,7 +29,8 @@ for job in "$@"; do
     section == "[options]" && ($0 ~ "^" task ": *depth" || $0 ~ /^depth/) {
       sub("^" task ": *", ""); print $2; exit }' "$sby_file")
 
-  # Run the job
+  # Run the job, and count anything but PASS as a failure
+  rm -rf "$work"
   start=$(date +%s)
   timeout "$limit" sby -f -d "$work" "$sby_file" "$task" > "$log" 2>&1
   code=$?
@@ -42,13 +39,21 @@ for job in "$@"; do
   result=$(awk '{print $1; exit}' "$work/status" 2>/dev/null)
   if [ "$code" -eq 124 ]; then
     result="TIMEOUT"
-  elif [ -z "$result" ]; then
+  elif [ -z "$result" ] || { [ "$result" = "PASS" ] && [ "$code" -ne 0 ]; }; then
     result="ERROR"
   fi
 
+  # A progress job starts from every state that meets the invariants proved by the other jobs
+  free_start=$(grep -c "^$task: .*CHECK_PROGRESS=1" "$sby_file")
   case "$mode" in
     prove) kind="unbounded, induction depth ${depth:-20}" ;;
-    bmc) kind="bounded, depth ${depth:-20}" ;;
+    bmc)
+      if [ "$free_start" -ne 0 ]; then
+        kind="depth ${depth:-20} from invariant states"
+      else
+        kind="bounded, depth ${depth:-20}"
+      fi
+      ;;
     cover) kind="cover, depth ${depth:-20}" ;;
     *) kind="mode ${mode:-unknown}" ;;
   esac
@@ -56,7 +61,7 @@ for job in "$@"; do
     kind="unbounded"
   fi
 
-  printf 'formal: %-24s %-7s %-16s %-34s %4d s\n' "$unit.$task" "$result" "$engine" "$kind" "$seconds"
+  printf 'formal: %-22s %-7s %-16s %-36s %4d s\n' "$unit.$task" "$result" "$engine" "$kind" "$seconds"
   if [ "$result" != "PASS" ]; then
     failed=1
     echo "formal: $unit.$task did not pass, see $log"
