@@ -117,7 +117,9 @@ Each line is a failing test, a missed target or a part not yet built.
   accuracy codewords, 1,000 superframes at 2e-2) have not been run. Not tested
   at the top level: an interrupt cause set in the cycle of its clear, counter
   wrap, and a `CTRL` enable refused for the alignment length.
-- The formal proofs (`make formal`) run outside CI.
+- The formal proofs (`make formal`, eight jobs, all passing) run outside CI, and
+  their simulation twins (`dv/formal/*_props.sv`) are not yet bound into the
+  top-level testbench build.
 - Not built yet: `make pnr`, the coverage target and its cover points.
 - In the layout configuration (Z_MAX 64) the preloaded default code (Z = 256)
   cannot be decoded, and that configuration is only linted, elaborated and
