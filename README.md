@@ -106,13 +106,16 @@ Each line is a failing test, a missed target or a part not yet built.
   has not been synthesized.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
-- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs): the core,
-  transmit and framer shares run in CI. Of the core share, six were killed and
-  m28 (core unload busy flag) survives `make test-core`. The transmit and
-  framer shares run for the first time in this landing's CI. The six rows
-  whose test is the six-core top-level suite (dispatcher, registers and
-  validator) are not in CI, because each needs its own build of the whole top
-  level (about 16 minutes here), and have not been run.
+- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs): the core and
+  transmit shares run in CI. Of the core share, six were killed and m28 (core
+  unload busy flag) survives `make test-core`. Of the transmit share, m02 was
+  killed here and the rest run for the first time in this landing's CI. The
+  framer share (four rows) is not in CI, because after a fault the framer
+  testbench runs every case to its cycle watchdog and one mutant took more than
+  eight minutes here. The six rows whose test is the six-core top-level suite
+  (dispatcher, registers and validator) are not in CI either, because each needs
+  its own build of the whole top level (about 16 minutes here). Neither share
+  has been run to completion.
 - The long top-level runs (`make test-top-long`: all 256 offsets, all 336
   accuracy codewords, 1,000 superframes at 2e-2) have not been run. Not tested
   at the top level: an interrupt cause set in the cycle of its clear, counter
