@@ -3,8 +3,8 @@
 
 # abc leaves flop outputs unbuffered, and some drive thousands of pins. A placer would
 # build buffer trees there, so this script builds them without wires, which keeps the
-# pre-placement timing meaningful. OpenROAD's repair_design does the same but takes tens
-# of minutes on a 200,000-cell netlist.
+# pre-placement timing meaningful. OpenROAD's repair_design does the same but did not
+# finish within 15 minutes on a 230,000-cell netlist.
 
 import argparse
 import re

@@ -12,8 +12,15 @@ read_sdc syn/czf.sdc
 report_checks -path_delay max -group_path_count 1 -fields {fanout} -digits 1 > $out/timing.txt
 report_checks -path_delay max -group_path_count 200 -endpoint_path_count 1 -format summary \
   -digits 1 > $out/paths.txt
-report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
-  -group_path_count 1 -fields {fanout} -digits 1 > $out/timing_reg.txt
+set flops [all_registers -clock_pins]
+if {[llength $flops] > 0} {
+  report_checks -path_delay max -from $flops -to [all_registers -data_pins] \
+    -group_path_count 1 -fields {fanout} -digits 1 > $out/timing_reg.txt
+} else {
+  set handle [open $out/timing_reg.txt w]
+  puts $handle "No flops"
+  close $handle
+}
 report_worst_slack -max -digits 1 > $out/wns.txt
 report_wns -digits 1 >> $out/wns.txt
 report_tns -digits 1 >> $out/wns.txt

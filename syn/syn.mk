@@ -8,12 +8,13 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 
 # Runs at full size and at the layout size. A run is named after its top module unless
 # set otherwise below. The full-size czf_core and czf_top do not fit this machine, so the
-# core is timed by its parts at full size and whole at the layout size.
+# core is timed by its parts at full size and whole at the layout size with its RAMs as
+# macros. Its flop arrays are counted from the RAM wrapper alone, once per shape.
 SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_hunt \
   czf_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
   czf_profile
-SYN_RUNS_LAYOUT ?= czf_core_macro czf_core czf_core_logic czf_tx czf_rx_framer czf_dispatch \
-  czf_output czf_regs czf_profile czf_top_logic
+SYN_RUNS_LAYOUT ?= czf_core_macro $(SYN_RAMS_LAYOUT) $(addsuffix _macro,$(SYN_RAMS_LAYOUT)) \
+  czf_tx czf_rx_framer czf_dispatch czf_output czf_regs czf_profile
 
 # File lists by area
 SYN_F_CORE = rtl/common.f rtl/core.f
@@ -27,7 +28,6 @@ SYN_F_czf_qsn = $(SYN_F_CORE)
 SYN_F_czf_cnu = $(SYN_F_CORE)
 SYN_F_czf_core_ctrl = $(SYN_F_CORE)
 SYN_F_czf_core_unload = $(SYN_F_CORE)
-SYN_F_czf_core = $(SYN_F_CORE)
 SYN_TOP_czf_core_dp_lanes2 = czf_core_dp
 SYN_F_czf_core_dp_lanes2 = $(SYN_F_CORE)
 SYN_CFG_czf_core_dp_lanes2 = NUM_CORES:6,Z_MAX:256,LANES:2,NB_MAX:16,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:8,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
@@ -36,9 +36,6 @@ SYN_RAM_czf_core_unload = macro
 SYN_TOP_czf_core_macro = czf_core
 SYN_F_czf_core_macro = $(SYN_F_CORE)
 SYN_RAM_czf_core_macro = macro
-SYN_TOP_czf_core_logic = czf_core
-SYN_F_czf_core_logic = $(SYN_F_CORE)
-SYN_RAM_czf_core_logic = blackbox
 SYN_F_czf_hunt = $(SYN_F_RX)
 
 # RAM wrapper shapes of one core at the layout size, counted as flop arrays
@@ -51,7 +48,9 @@ SYN_PARAMS_czf_ram_bits = WIDTH=64 DEPTH=8
 SYN_PARAMS_czf_ram_queue = WIDTH=652 DEPTH=9 WRITE_THROUGH=1
 SYN_PARAMS_czf_ram_check = WIDTH=1088 DEPTH=16
 SYN_PARAMS_czf_ram_layer = WIDTH=660 DEPTH=16
-$(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN_F_$(ram) = rtl/common.f))
+$(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN_F_$(ram) = rtl/common.f) \
+  $(eval SYN_TOP_$(ram)_macro = czf_ram_1r1w)$(eval SYN_F_$(ram)_macro = rtl/common.f) \
+  $(eval SYN_PARAMS_$(ram)_macro = $(SYN_PARAMS_$(ram)))$(eval SYN_RAM_$(ram)_macro = macro))
 SYN_F_czf_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_framer = $(SYN_F_TX)
 SYN_F_czf_tx_gearbox = $(SYN_F_TX)
@@ -61,8 +60,6 @@ SYN_F_czf_dispatch = $(SYN_F_RX)
 SYN_F_czf_output = $(SYN_F_OUT)
 SYN_F_czf_regs = $(SYN_F_REGS)
 SYN_F_czf_profile = $(SYN_F_REGS)
-SYN_TOP_czf_top_logic = czf_top
-SYN_RAM_czf_top_logic = blackbox
 
 # Sources of a run, from its file lists, so that a run repeats only when they change
 SYN_SCRIPTS = syn/synth.tcl syn/czf_ram_1r1w_macro.sv
@@ -91,11 +88,8 @@ syn_run = @run=$(notdir $(@D)); out=$(@D); mkdir -p $$out; \
   echo "$$(( $$(date +%s) - start ))" > $$out/seconds.txt; \
   echo "synth: $$run synthesized in $$(cat $$out/seconds.txt) s"
 
-# Time one run, unless its RAM wrapper is a black box
+# Buffer and time one run
 syn_time = @run=$(notdir $(@D)); out=$(@D); \
-  if [ "$(call syn_setting,RAM,$(notdir $(@D)),flops)" = blackbox ]; then \
-    echo "not timed, RAM wrapper black-boxed" > $$out/wns.txt; \
-  else \
     echo "synth: timing $$run"; \
     $(PYTHON) syn/buffer.py $$out/netlist.v $$out/netlist_buffered.v \
       $(addprefix --liberty ,$(SYN_LIBS)) --skip clk --skip rst_n > $$out/buffer.log || \
@@ -103,7 +97,6 @@ syn_time = @run=$(notdir $(@D)); out=$(@D); \
     SYN_OUT=$$out SYN_LIBS="$(SYN_LIBS)" SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
       sta -no_init -exit syn/sta.tcl > $$out/sta.log 2>&1 || \
       { echo "synth: $$run timing failed, see $$out/sta.log"; exit 1; }; \
-  fi; \
   touch $@
 
 .SECONDEXPANSION:

@@ -50,9 +50,6 @@ if {[env_or SYN_CFG ""] ne ""} {
 foreach parameter [env_or SYN_PARAMS ""] {
   lappend options -G $parameter
 }
-if {$ram eq "blackbox"} {
-  lappend options --blackboxed-module czf_ram_1r1w
-}
 
 # Gather the sources
 set files {}

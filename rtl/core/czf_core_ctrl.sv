@@ -184,6 +184,8 @@ module czf_core_ctrl
   logic [LANES-1:0][SLOT_W-1:0] pick;
   logic [LANES-1:0][SLOTS-1:0] remaining_after;
   logic [LANES-1:0][COLUMN_WORDS-1:0] c_hit;
+  logic [LANES-1:0][SLOTS-1:0] slot_from_app;
+  logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] slot_rotation;
   logic would_finish;
   logic hold;
   logic final_issue;
@@ -237,24 +239,35 @@ module czf_core_ctrl
   assign hold = would_finish && (state == ST_DECODE) && (cend_distance >= DISTANCE_W'(HOLD_DISTANCE));
   assign final_issue = issuing && would_finish && !hold;
 
+  // Find the read rotation of every slot beside the pick, not after it, because the pick
+  // and the rotation both wait for the C stage's column and would not fit in series
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
-      logic [COLUMN_WORD_W-1:0] word;
-      logic [ROTATION_W-1:0] stored;
-      logic [ROTATION_W-1:0] target;
-      word = layer_word[lane][pick[lane]];
-      target = layer_shift[lane][pick[lane]];
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [COLUMN_WORD_W-1:0] word;
+        logic [ROTATION_W-1:0] stored;
+        logic [ROTATION_W-1:0] target;
+        word = layer_word[lane][slot];
+        target = layer_shift[lane][slot];
+        slot_from_app[lane][slot] = written[lane][word] || c_hit[lane][word];
+        stored = '0;
+        if (c_hit[lane][word]) stored = c_shift[lane];
+        else if (written[lane][word]) stored = rotation[lane][word];
+        if (target >= stored) slot_rotation[lane][slot] = target - stored;
+        else slot_rotation[lane][slot] = ROTATION_W'(Z_WIDTH'(target) + z - Z_WIDTH'(stored));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
       issue_valid[lane] = issuing && lane_issue[lane] && !hold;
-      issue_word[lane] = word;
-      issue_shift[lane] = target;
+      issue_word[lane] = layer_word[lane][pick[lane]];
+      issue_shift[lane] = layer_shift[lane][pick[lane]];
       issue_slot[lane] = pick[lane];
       issue_edge[lane] = layer_edge[lane] + EDGE_W'(pick[lane]);
-      issue_from_app[lane] = written[lane][word] || c_hit[lane][word];
-      stored = '0;
-      if (c_hit[lane][word]) stored = c_shift[lane];
-      else if (written[lane][word]) stored = rotation[lane][word];
-      if (target >= stored) issue_rotation[lane] = target - stored;
-      else issue_rotation[lane] = ROTATION_W'(Z_WIDTH'(target) + z - Z_WIDTH'(stored));
+      issue_from_app[lane] = slot_from_app[lane][pick[lane]];
+      issue_rotation[lane] = slot_rotation[lane][pick[lane]];
     end
   end
 
