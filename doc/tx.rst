@@ -102,12 +102,14 @@ parity. When the line starts, after a stop, a switch or a gap that emptied the
 queue, the gearbox waits until seven pieces are queued (or a parity bank is
 ready, or the framer has stopped) before it places the first one. The parity
 of the first codeword is then ready when its beat reaches the gearbox, so the
-line does not pause at the first parity beat. A piece that holds a parity tail, a whole run and a parity head
-(``k`` below 255) uses both banks at once. The first eight placers take the
-tail from one bank and the other nine take the head from the other, so the
-placers of the second group are at least 64 bits wide. This is done for Z of
-32 to 63, where each part has at most five blocks. Below Z = 32 such a piece
-takes two cycles.
+line does not pause at the first parity beat.
+
+A piece that holds a parity tail, a whole run and a parity head (``k`` below
+255) uses both banks at once. The tail takes the placers from the
+first one up and the head takes them from the last one down, so the placers
+from the ninth on are at least 64 bits wide. Because the whole run holds at
+least 64 bits, the two parts never need more than the 17 placers. Such a piece
+can only occur below Z = 64, and it takes one cycle there.
 
 Interfaces
 ----------
@@ -242,6 +244,18 @@ measured by ``make test-tx``. The requirement is the interface specification's
      - 100 %
      - 100 %
    * - Full size
+     - 16
+     - 6
+     - 21
+     - 100 %
+     - 100 %
+   * - Full size
+     - 24
+     - 4
+     - 14
+     - 100 %
+     - 100 %
+   * - Full size
      - 17
      - 8
      - 32
@@ -279,18 +293,17 @@ reported).
 Known limitations
 -----------------
 
-* Two kinds of small profile below Z = 32 miss line rate. A piece with a
-  parity tail, a whole run and a parity head (``k`` below 255) takes two
-  cycles, and a codeword shorter than one beat gives at most one codeword per
-  cycle (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). In the layout build two runs
-  share a piece only when the second starts late enough in the beat, for the Z
-  ranges given under Encoder. None of the other profiles measured missed line
-  rate.
-* The stages have not been through synthesis. The control in E0 and in the
-  gearbox's first stage (an add, a compare and a one-hot select in one cycle)
-  and the framer's piece planning are the likely long paths. The E3 input
-  register holds every rotated block (16,384 flops at full size), which could
-  be dropped if rotation and accumulation fit in one cycle.
+* A codeword shorter than one beat gives at most one codeword per cycle, so
+  such a profile misses line rate (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). In
+  the layout build two runs share a piece only when the second starts late
+  enough in the beat, for the Z ranges given under Encoder. None of the other
+  profiles measured missed line rate.
+* The framer and the gearbox meet 533 MHz after synthesis at full size, with
+  a worst slack of 509 ps and 456 ps before placement (``make synth``, runs
+  ``czf_tx_framer`` and ``czf_tx_gearbox``). The encoder has not been timed.
+  Its control in E0 is the likely long path. The E3 input register holds
+  every rotated block (16,384 flops at full size), which could be dropped if
+  rotation and accumulation fit in one cycle.
 * ``tx_held`` and ``tx_idle`` wait for the last line beat to leave the output
   register, so a stalled line delays a switch.
 
@@ -316,7 +329,8 @@ bits are checked as well. Each wait has a watchdog.
      - Z = 17 with shifts of 16, column weight up to 8, line rate
    * - ``z64_rate``, ``z100_rate``, ``z256_rate``, ``z36_rate``
      - Line rate at these sizes, bit-exact
-   * - ``z32_*_rate``, ``z20_mb8_rate``, ``z48_k240_rate``
+   * - ``z32_*_rate``, ``z20_mb8_rate``, ``z48_k240_rate``, ``z16_k240_rate``,
+       ``z24_k240_rate``
      - Line rate of small profiles whose beats hold two runs or parity of two
        codewords
    * - ``z17_mb8_rate``, ``z16_n128_rate``

@@ -488,6 +488,8 @@ int main(int argc, char** argv) {
         {"z32_mb4_rate", [] { return case_rate(32, 4, 12, "_mb4"); }},
         {"z32_mb4_nb13_rate", [] { return case_rate(32, 4, 13, "_mb4_nb13"); }},
         {"z48_k240_rate", [] { return case_rate(48, 4, 9, "_k240"); }},
+        {"z16_k240_rate", [] { return case_rate(16, 6, 21, "_k240"); }},
+        {"z24_k240_rate", [] { return case_rate(24, 4, 14, "_k240"); }},
         {"z20_mb8_rate", [] { return case_rate(20, 8, 24, "_mb8"); }},
         {"z17_mb8_rate", [] { return case_rate(17, 8, 32, "_mb8"); }},
         {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},

@@ -50,8 +50,9 @@ module czf_tx_gearbox
   typedef logic [BLOCK_INDEX_W-1:0] index_t;
 
   // Size each placer for the widest block that can reach it. Placer i above 1
-  // is used only when (i-1)*Z is below LINE_W, so most placers are narrow. The
-  // second group also carries a parity head of up to LINE_W/4 bits per block.
+  // is used only when (i-1)*Z is below LINE_W, so most placers are narrow. A
+  // parity head sharing the cycle with a tail is placed from the last placer
+  // down, so the placers from SECOND up take blocks of up to LINE_W/4 bits.
   function automatic int unsigned placer_width(input int unsigned i);
     int unsigned width;
     width = (i < 2) ? Z_MAX : LINE_W / (i - 1) + 1;
@@ -75,7 +76,7 @@ module czf_tx_gearbox
       end
     end else begin
       mb_q <= hdr.mb;
-      both_ok <= (32'(hdr.z) >= LINE_W / 8) && (32'(hdr.z) < LINE_W / 4);
+      both_ok <= (32'(hdr.z) < LINE_W / 4);
       for (int i = 0; i < MULTIPLES; i++) begin
         zmul_q[i]  <= off_t'(i) * off_t'({1'b0, hdr.z});
         znext_q[i] <= off_t'(i) * off_t'({1'b0, hdr.z}) - off_t'(LINE_W);
@@ -131,6 +132,9 @@ module czf_tx_gearbox
   off_t base_off;
   off_t pos_mul[MULTIPLES];
   off_t head_mul[MULTIPLES];
+  logic head_part[PLACERS];
+  logic head_whole[PLACERS];
+  logic tail_en[PLACERS];
   logic place_en[PLACERS];
   logic place_whole[PLACERS];
   logic place_bank[PLACERS];
@@ -143,7 +147,8 @@ module czf_tx_gearbox
   logic [1:0] release_d;
 
   always_comb begin
-    logic head_part;
+    off_t head_pos;
+    off_t head_next;
     off_t pos;
     off_t pos_next;
     off_t hi;
@@ -173,13 +178,18 @@ module czf_tx_gearbox
       head_mul[i] = off_t'({1'b0, head.sys_hi}) + zmul_q[i];
     end
 
+    // The tail takes placers from the first up and the head from the last
+    // down. Together they hold at most 17 blocks, so they never meet.
     release_d = '0;
     for (int i = 0; i < PLACERS; i++) begin
-      head_part = both && (i >= SECOND);
-      if (head_part) begin
-        place_index[i] = index_t'(i - SECOND);
-        pos = head_mul[i-SECOND];
-        pos_next = head_mul[i-SECOND+1];
+      head_pos = head_mul[PLACERS-1-i];
+      head_next = head_mul[PLACERS-i];
+      head_part[i] = both && (PLACERS - 1 - i < 32'(mb_q)) && (head_pos < head_hi);
+      head_whole[i] = head_part[i] && (head_next <= head_hi);
+      if (head_part[i]) begin
+        place_index[i] = index_t'(PLACERS - 1 - i);
+        pos = head_pos;
+        pos_next = head_next;
         hi = head_hi;
       end else begin
         place_index[i] = base_block + index_t'(i);
@@ -187,10 +197,11 @@ module czf_tx_gearbox
         pos_next = pos_mul[i+1];
         hi = piece_hi;
       end
-      place_en[i] = use_parity && (place_index[i] < index_t'(mb_q)) && (pos < hi) &&
-          (!both || head_part || i < SECOND);
+      tail_en[i] = use_parity && (base_block + index_t'(i) < index_t'(mb_q)) &&
+          (pos_mul[i] < piece_hi);
+      place_en[i] = use_parity && (place_index[i] < index_t'(mb_q)) && (pos < hi);
       place_whole[i] = place_en[i] && (pos_next <= hi);
-      place_bank[i] = head_part ? !bank_sel : bank_sel;
+      place_bank[i] = head_part[i] ? !bank_sel : bank_sel;
       place_amt[i] = amt_t'(pos + off_t'(Z_MAX));
       if (place_whole[i] && place_index[i] == index_t'(mb_q) - 1'b1) begin
         release_d[place_bank[i]] = 1'b1;
@@ -199,9 +210,7 @@ module czf_tx_gearbox
 
     // Pick the first block left open, by its one-hot edge, for the next beat
     for (int i = 0; i < PLACERS; i++) begin
-      if (!both) cursor_whole[i] = place_whole[i];
-      else if (i + SECOND < PLACERS) cursor_whole[i] = place_whole[i+SECOND];
-      else cursor_whole[i] = 1'b0;
+      cursor_whole[i] = both ? head_whole[PLACERS-1-i] : place_whole[i];
     end
     next_block = '0;
     next_off   = '0;
@@ -341,6 +350,13 @@ module czf_tx_gearbox
   assert property (@(posedge clk) disable iff (!rst_n)
       g1_fire && use_parity |-> bank_valid[bank_sel] && (!both || bank_valid[!bank_sel]))
   else $error("czf_tx_gearbox: parity placed from a stale bank");
+
+  // A parity tail and a parity head never claim the same placer
+  for (genvar i = 0; i < PLACERS; i++) begin : g_check_share
+    assert property (@(posedge clk) disable iff (!rst_n)
+        head_valid && both |-> !(tail_en[i] && head_part[i]))
+    else $error("czf_tx_gearbox: parity tail and head meet at placer %0d", i);
+  end
 
   // Priming never waits on a full queue
   assert property (@(posedge clk) disable iff (!rst_n) !prime_ok |-> 32'(fifo_count) < FIFO_DEPTH)
