@@ -11,21 +11,21 @@ module czf_output_harness
     input logic rst_n,
 
     // Results, one field per core
-    input logic [CORES-1:0]                  res_valid,
-    input logic [CORES-1:0][TAG_W-1:0]       res_tag,
-    input logic [CORES-1:0][CW_INDEX_W-1:0]  res_cw_index,
-    input logic [CORES-1:0][AW_LEN_W-1:0]    res_align_len,
-    input logic [CORES-1:0][Z_W-1:0]         res_z,
-    input logic [CORES-1:0][NB_W-1:0]        res_nb,
-    input logic [CORES-1:0][NB_W-1:0]        res_kb,
-    input logic [CORES-1:0][ITER_W-1:0]      res_iterations,
-    input logic [CORES-1:0]                  res_uncorrectable,
-    input logic [CORES-1:0][CW_BITS_W-1:0]   res_corrected,
+    input  logic [CORES-1:0]                 res_valid,
+    input  logic [CORES-1:0][     TAG_W-1:0] res_tag,
+    input  logic [CORES-1:0][CW_INDEX_W-1:0] res_cw_index,
+    input  logic [CORES-1:0][  AW_LEN_W-1:0] res_align_len,
+    input  logic [CORES-1:0][       Z_W-1:0] res_z,
+    input  logic [CORES-1:0][      NB_W-1:0] res_nb,
+    input  logic [CORES-1:0][      NB_W-1:0] res_kb,
+    input  logic [CORES-1:0][    ITER_W-1:0] res_iterations,
+    input  logic [CORES-1:0]                 res_uncorrectable,
+    input  logic [CORES-1:0][ CW_BITS_W-1:0] res_corrected,
     output logic [CORES-1:0]                 res_release,
 
     // Output buffer reads
-    output logic [CORES-1:0][LANES-1:0]                 obuf_enable,
-    output logic [CORES-1:0][LANES-1:0][WORD_W-1:0]     obuf_address,
+    output logic [CORES-1:0][LANES-1:0]                    obuf_enable,
+    output logic [CORES-1:0][LANES-1:0][       WORD_W-1:0] obuf_address,
     input  logic [CORES-1:0][LANES-1:0][CZF_CFG.Z_MAX-1:0] obuf_data,
 
     // Payload stream
@@ -33,7 +33,7 @@ module czf_output_harness
     input  logic                      m_axis_pay_tready,
     output logic [CZF_CFG.LINE_W-1:0] m_axis_pay_tdata,
     output logic                      m_axis_pay_tlast,
-    output logic [  PAY_USER_W-1:0]   m_axis_pay_tuser,
+    output logic [    PAY_USER_W-1:0] m_axis_pay_tuser,
 
     // Statistics event
     output logic                 cw_event_valid,
