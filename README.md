@@ -77,10 +77,7 @@ run, the synthesis run, the formal proofs and the design review.
 | False losses of lock over 1,000 superframes at 2e-2 | none | none | `make test-framer` |
 | Transmit line busy while payload is offered, Z = 17, 64, 100, 256 | every cycle | every cycle | `make test-tx`, `make test-top` |
 | Receive input rate, Z = 64 and 128 | every cycle | 0.9996 beats per cycle | `make test-top` |
-| Slow-corner slack, QSN at full size | at least 0 | +345 ps | `make synth` |
-| Slow-corner slack, check-node unit at full size | at least 0 | +104 ps | `make synth` |
-| Slow-corner slack, core datapath (two lanes) at full size | at least 0 | +354 ps | `make synth` |
-| Slow-corner slack, core control at full size | at least 0 | -349 ps | `make synth` |
+| Slow-corner worst slack, every timed unit (doc/synthesis.rst) | at least 0 | -5.9 ps (core control, port budget), every path between flops positive | `make synth` |
 
 ## Known issues
 
@@ -100,10 +97,15 @@ Each line is a failing test, a missed target or a part not yet built.
   reaches the iteration limit with every layer flag clear and passes the limit
   sweep costs a sweep of the whole iteration, about 277 cycles as computed from
   the documents (not measured).
-- Timing: core control misses 1.875 ns by 349 ps at the slow corner
-  (`make synth`). The encoder, the hunt correlators, the dispatcher, the output
-  unit and the registers have not been timed yet, and the whole full-size design
-  has not been synthesized.
+- Timing (`make synth`, figures in doc/synthesis.rst): every path between
+  flops of the timed units fits 1.875 ns at the slow corner, but core control
+  misses its 400 ps port budget by 5.9 ps on a path from the static header
+  input `z` through an abc buffer chain. The full-size transmit framer,
+  receive framer, dispatcher and profile table have not been synthesized, the
+  encoder figure comes from its previous version, and the whole full-size
+  design does not fit this machine. One core at the layout size has about
+  369,000 cells of logic outside its arrays, far past the 40,000 cells a
+  layout unit may have.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
 - Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs): the core and
