@@ -350,6 +350,11 @@ void CoreHarness::sample() {
     no_outstanding_since_ = cycle_;
     if (cycle_ == last_commit_ + 1 && top_->status_idle) error("idle high in the cycle after a commit");
 
+    // A committed codeword keeps the core busy through its unload, up to its result
+    if (cycle_ > last_commit_ + 1 && top_->status_idle && !top_->res_valid) {
+      error("idle high before the result of codeword " + std::to_string(outstanding_.front()->tag));
+    }
+
     // The tag names the codeword decoding or queued
     bool known = std::any_of(outstanding_.begin(), outstanding_.end(),
                              [this](const std::unique_ptr<Job>& job) { return job->tag == top_->status_decode_tag; });

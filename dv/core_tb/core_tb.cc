@@ -66,6 +66,7 @@ class Suite {
   void case_early_stop();
   void case_limit_corrected_late();
   void case_limit_uncorrectable();
+  void case_idle_short_unload();
   void case_output_held();
   void case_switch_during_unload();
   void case_reset();
@@ -431,6 +432,30 @@ void Suite::case_limit_uncorrectable() {
   });
 }
 
+// Codewords of one column word, so the unload is a single read, each alone in the core
+void Suite::case_idle_short_unload() {
+  run_case("idle_short_unload", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_idle_short_unload"));
+    czf::Profile profile = profile_shared_all(rng, 64, 8);
+    if (!load(outcome, profile, "nb 8")) return;
+    std::vector<Job> done;
+    int idle_after = 0;
+    for (int i = 0; i < 6; i++) {
+      czf::Llrs llr = i % 2 ? noiseless_codeword(profile, 2 + i, rng) : noise_llrs(profile, rng);
+      Job job = make_job("short unload #" + std::to_string(i), profile, llr, rng);
+      job.release_delay = 0;
+      for (const auto& one : run_jobs(outcome, {job})) done.push_back(one);
+
+      // Idle again once the result has been taken
+      harness_.run(8);
+      if (harness_.idle()) idle_after++;
+      else outcome.fail("core not idle 8 cycles after the release of codeword " + std::to_string(i));
+    }
+    outcome.detail = summary(done) + ", idle low from commit to result, idle again after " +
+                     std::to_string(idle_after) + " of 6";
+  });
+}
+
 // Output buffer held so a finished codeword must wait to unload
 void Suite::case_output_held() {
   run_case("output_held_full", [&](Outcome& outcome) {
@@ -683,6 +708,7 @@ int Suite::run() {
   case_early_stop();
   case_limit_corrected_late();
   case_limit_uncorrectable();
+  case_idle_short_unload();
   case_output_held();
   case_switch_during_unload();
   case_reset();
