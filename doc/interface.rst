@@ -86,7 +86,8 @@ All streams follow AXI4-Stream rules: a transfer happens on a rising edge of
    * - ``m_axis_pay_tuser``
      - out
      - 34
-     - Codeword status, constant over the packet (see below)
+     - Codeword status, constant over the packet except ``uncorrectable``
+       (see below)
    * - ``s_axis_txp_tvalid``, ``s_axis_txp_tready``
      - in, out
      - 1
@@ -121,7 +122,8 @@ Payload ``tuser``:
      - Index of the codeword in its superframe, 0 to 7
    * - 3
      - ``uncorrectable``
-     - The final hard decisions do not satisfy every check
+     - The final hard decisions do not satisfy every check. Given on the
+       ``tlast`` beat only, zero on the other beats of the packet
    * - 8:4
      - ``iterations``
      - Iterations used, 1 to 16
@@ -322,7 +324,10 @@ step 7 and every later layer are not performed. The current APP signs then
 satisfy every check. The reported ``iterations`` is the iteration in which the
 deciding layer ran (1 for the first). If the iteration limit is reached with no
 stop, ``iterations`` is the limit, and the codeword is marked uncorrectable
-exactly when the final hard decisions fail some check of the profile.
+exactly when the final hard decisions fail some check of the profile. This
+last check runs while the payload streams out, so the flag is given on the
+``tlast`` beat, which can wait for it. On the default code the check ends
+before the last beat is due.
 
 The hard decisions are the sign bits of the final APP values. The
 ``corrected`` count is the number of the ``n`` codeword bits (parity included)

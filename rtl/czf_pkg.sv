@@ -162,10 +162,11 @@ package czf_pkg;
     logic [CZF_CFG.TAG_W-1:0] decode_tag;
   } czf_core_status_t;
 
-  // Decoded codeword, held until released
+  // Decoded codeword, held until released. The uncorrectable flag is known once checked is set.
   typedef struct packed {
     czf_cw_desc_t desc;
     logic [ITER_W-1:0] iterations;
+    logic checked;
     logic uncorrectable;
     logic [CW_BITS_W-1:0] corrected;
   } czf_cw_result_t;

@@ -337,17 +337,21 @@ void CoreHarness::sample() {
     if (top_->res_valid && cycle_ > released_at_) start_result();
   } else {
     std::array<long, 10> fields = {top_->res_tag,     top_->res_cw_index,   top_->res_align_len,     top_->res_z,
-                                   top_->res_nb,      top_->res_kb,         top_->res_iterations,    top_->res_uncorrectable,
+                                   top_->res_nb,      top_->res_kb,         top_->res_iterations,    checked_seen_ ? top_->res_uncorrectable : 0,
                                    top_->res_corrected, top_->res_valid};
     if (fields != res_fields_) error("result changed or res_valid fell before res_release");
+    if (checked_seen_ && !top_->res_checked) error("checked fell before res_release");
+    if (!checked_seen_ && top_->res_checked) take_check();
   }
 
   // Status after a commit and while codewords are held
   if (cycle_ == last_commit_ + 1) {
     if (top_->status_ibuf_free) error("ibuf_free high in the cycle after a commit");
   }
-  if (!outstanding_.empty()) {
+  if (!outstanding_.empty() || (reading_ && !checked_seen_)) {
     no_outstanding_since_ = cycle_;
+  }
+  if (!outstanding_.empty()) {
     if (cycle_ == last_commit_ + 1 && top_->status_idle) error("idle high in the cycle after a commit");
 
     // A committed codeword keeps the core busy through its unload, up to its result
@@ -382,8 +386,9 @@ void CoreHarness::start_result() {
   Job& job = *reading_;
   job.result_cycle = cycle_;
   res_fields_ = {top_->res_tag,     top_->res_cw_index,   top_->res_align_len,     top_->res_z,
-                 top_->res_nb,      top_->res_kb,         top_->res_iterations,    top_->res_uncorrectable,
+                 top_->res_nb,      top_->res_kb,         top_->res_iterations,    0,
                  top_->res_corrected, top_->res_valid};
+  checked_seen_ = false;
 
   // Descriptor and counts
   if (!job.lost) {
@@ -399,14 +404,30 @@ void CoreHarness::start_result() {
     expect("nb", top_->res_nb, job.nb);
     expect("kb", top_->res_kb, job.kb);
     expect("iterations", top_->res_iterations, job.expect.iterations);
-    expect("uncorrectable", top_->res_uncorrectable, job.expect.uncorrectable ? 1 : 0);
     expect("corrected", top_->res_corrected, job.expect.corrected);
   }
+  if (top_->res_checked) take_check();
 
   hard_seen_.assign(job.kb * job.z, -1);
   hard_reread_.assign(job.kb * job.z, -1);
   reader_phase_ = job.lost ? ReadPhase::kReleasing : ReadPhase::kReading;
   plan_reads();
+}
+
+// The final check outcome arrives with the result or later, and then holds
+void CoreHarness::take_check() {
+  Job& job = *reading_;
+  checked_seen_ = true;
+  res_fields_[7] = top_->res_uncorrectable;
+  job.checked_cycle = cycle_;
+  if (job.lost) return;
+  if (top_->res_uncorrectable != (job.expect.uncorrectable ? 1 : 0)) {
+    job.errors.push_back("uncorrectable expected " + std::to_string(job.expect.uncorrectable ? 1 : 0) + " seen " +
+                         std::to_string(top_->res_uncorrectable));
+  }
+  if (job.expect.stop_position >= 0 && job.checked_cycle != job.result_cycle) {
+    job.errors.push_back("a stopped codeword was not checked at its result");
+  }
 }
 
 void CoreHarness::plan_reads() {
@@ -572,8 +593,8 @@ void CoreHarness::drive_reader() {
     return;
   }
 
-  // Release
-  if (reader_phase_ == ReadPhase::kReleasing && !hold_release_) {
+  // Release once the final check has ended, as the output unit does
+  if (reader_phase_ == ReadPhase::kReleasing && !hold_release_ && checked_seen_) {
     top_->res_release = 1;
     finish_result();
   }

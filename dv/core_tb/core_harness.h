@@ -40,6 +40,7 @@ struct Job {
   long commit_cycle = -1;
   bool idle_at_commit = false;
   long result_cycle = -1;
+  long checked_cycle = -1;
   long release_cycle = -1;
   long first_write_cycle = -1;
   int z = 0;
@@ -83,6 +84,7 @@ class CoreHarness {
   long earliest_write() const { return earliest_write_; }
   size_t outstanding() const { return outstanding_.size(); }
   bool writer_busy() const { return writing_ != nullptr || !pending_.empty(); }
+  bool result_held() const { return reading_ != nullptr; }
 
   // Read and release timing, for the held output case
   void hold_release(bool hold) { hold_release_ = hold; }
@@ -101,6 +103,7 @@ class CoreHarness {
   void randomize_idle_inputs();
   void start_result();
   void finish_result();
+  void take_check();
   void plan_reads();
   void check_assertions();
   void error(const std::string& text);
@@ -139,6 +142,7 @@ class CoreHarness {
   bool hold_release_ = false;
   long released_at_ = -10;
   std::array<long, 10> res_fields_{};
+  bool checked_seen_ = false;
   long no_outstanding_since_ = 0;
 
   std::vector<Job> finished_;

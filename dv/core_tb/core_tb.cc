@@ -33,6 +33,18 @@ std::string join(const std::vector<long>& values) {
 
 int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
 
+// Sum of the layer widths, the largest lane share of each layer
+int width_total(const czf::Profile& profile) {
+  int total = 0;
+  for (int position = 0; position < profile.mb; position++) {
+    int row = profile.order[position];
+    std::vector<int> count(8, 0);
+    for (int e = 0; e < profile.weight[row]; e++) count[profile.entry[row][e].column % 8]++;
+    total += *std::max_element(count.begin(), count.end());
+  }
+  return total;
+}
+
 class Suite {
  public:
   Suite(VerilatedContext* context, bool long_run)
@@ -79,6 +91,8 @@ class Suite {
   int failed_ = 0;
   int expected_ = 0;
   int cross_checks_ = 0;
+  long late_core_time_ = -1;
+  long late_check_time_ = -1;
   std::vector<std::string> cross_failures_;
 };
 
@@ -407,7 +421,32 @@ void Suite::case_limit_corrected_late() {
       for (const auto& job : run_jobs(outcome, jobs)) {
         if (job.expect.uncorrectable || job.expect.iterations != limit) outcome.fail("search picked a wrong input");
       }
+
+      // Core time of each one alone in the core, for the target at eight iterations
+      if (limit == 8) {
+        for (auto job : jobs) {
+          job.write = WritePattern::kBurst;
+          job.commit_delay = 0;
+          job.release_delay = 0;
+          std::vector<Job> done = run_jobs(outcome, {job});
+          if (done.empty() || done[0].lost || !done[0].errors.empty()) continue;
+          if (!done[0].idle_at_commit) outcome.fail("core was not idle at the commit of a timed codeword");
+          late_core_time_ = std::max(late_core_time_, done[0].result_cycle - (done[0].commit_cycle + 1));
+
+          // The final check ends a fixed time after the result
+          long check_time = done[0].checked_cycle - done[0].result_cycle;
+          if (check_time != width_total(profile) + 4) {
+            outcome.fail("final check ended " + std::to_string(check_time) + " cycles after the result, expected " +
+                         std::to_string(width_total(profile) + 4));
+          }
+          late_check_time_ = std::max(late_check_time_, check_time);
+        }
+      }
       found_text.push_back(std::to_string(found.size()) + " at limit " + std::to_string(limit));
+      if (limit == 8) {
+        found_text.push_back("core time " + std::to_string(late_core_time_) + " and final check " +
+                             std::to_string(late_check_time_) + " cycles after the result at limit 8");
+      }
     }
     outcome.detail = "codewords with a zero final syndrome and no stop: ";
     for (size_t i = 0; i < found_text.size(); i++) outcome.detail += (i ? ", " : "") + found_text[i];
@@ -506,8 +545,9 @@ void Suite::case_switch_during_unload() {
       size_t waiting = round == 2 ? 0 : 1;
       while (harness_.cycle() < limit && !harness_.drained()) {
         harness_.step();
-        bool ready = round == 2 ? harness_.res_valid() : harness_.outstanding() > 0;
-        if (!harness_.writer_busy() && harness_.outstanding() >= waiting && ready && harness_.idle() &&
+        size_t in_core = harness_.outstanding() + (harness_.result_held() ? 1 : 0);
+        bool ready = round == 2 ? harness_.res_valid() : in_core > 0;
+        if (!harness_.writer_busy() && in_core >= waiting && ready && harness_.idle() &&
             harness_.ibuf_free()) {
           harness_.step();
           harness_.switch_profile(second);
@@ -665,6 +705,7 @@ void Suite::case_targets() {
   };
   target("core_cycles_per_iteration", cycles_per_iteration, 30);
   target("core_time_8_iterations", core_time, 261);
+  target("core_time_corrected_in_iteration_8", late_core_time_, 261);
   std::printf("  core time aim 240 cycles: %s\n", core_time >= 0 && core_time <= 240 ? "met" : "not met");
 }
 

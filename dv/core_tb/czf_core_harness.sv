@@ -49,6 +49,7 @@ module czf_core_harness
     output logic [NB_W-1:0] res_nb,
     output logic [NB_W-1:0] res_kb,
     output logic [ITER_W-1:0] res_iterations,
+    output logic res_checked,
     output logic res_uncorrectable,
     output logic [CW_BITS_W-1:0] res_corrected,
     input logic res_release,
@@ -146,6 +147,7 @@ module czf_core_harness
   assign res_nb = res.desc.nb;
   assign res_kb = res.desc.kb;
   assign res_iterations = res.iterations;
+  assign res_checked = res.checked;
   assign res_uncorrectable = res.uncorrectable;
   assign res_corrected = res.corrected;
 

@@ -19,6 +19,7 @@ module czf_output_harness
     input  logic [CORES-1:0][      NB_W-1:0] res_nb,
     input  logic [CORES-1:0][      NB_W-1:0] res_kb,
     input  logic [CORES-1:0][    ITER_W-1:0] res_iterations,
+    input  logic [CORES-1:0]                 res_checked,
     input  logic [CORES-1:0]                 res_uncorrectable,
     input  logic [CORES-1:0][ CW_BITS_W-1:0] res_corrected,
     output logic [CORES-1:0]                 res_release,
@@ -60,6 +61,7 @@ module czf_output_harness
       res[core].desc.nb = res_nb[core];
       res[core].desc.kb = res_kb[core];
       res[core].iterations = res_iterations[core];
+      res[core].checked = res_checked[core];
       res[core].uncorrectable = res_uncorrectable[core];
       res[core].corrected = res_corrected[core];
       obuf_enable[core] = obuf_rd[core].enable;

@@ -83,6 +83,7 @@ struct Shape {
 struct Settings {
   double ready_rate = 1.0;
   int max_delay = 0;        // cycles a core waits before it shows its next result
+  int max_check = 0;        // cycles a result waits for its final check
   long hold_cycles = 0;     // sink held off at the start
   bool one_shape = false;   // same shape for every codeword
   bool round_robin = false; // cores in turn instead of at random
@@ -94,6 +95,7 @@ struct Core {
   std::deque<int> queue;
   bool showing = false;
   int delay = 0;
+  int check_wait = 0;
   std::vector<std::vector<uint8_t>> data = std::vector<std::vector<uint8_t>>(kLanes, std::vector<uint8_t>(kZMax, 0));
 };
 
@@ -131,6 +133,7 @@ class Bench {
   Shape shape_{256, 8, 40};
   std::vector<uint8_t> packet_;
   uint64_t packet_user_ = 0;
+  bool other_flags_ = false;
   std::vector<long> ends_;
   double per_codeword_ = 0.0;
 
@@ -193,7 +196,11 @@ void Bench::drive() {
       put_bits(d->res_nb, 7 * c, 7, word.nb);
       put_bits(d->res_kb, 7 * c, 7, word.kb);
       put_bits(d->res_iterations, 5 * c, 5, word.iterations);
-      put_bits(d->res_uncorrectable, c, 1, word.uncorrectable);
+
+      // The uncorrectable flag is garbage until the check ends
+      bool checked = core.check_wait == 0;
+      put_bits(d->res_checked, c, 1, checked);
+      put_bits(d->res_uncorrectable, c, 1, checked ? word.uncorrectable : below(rng_, 2));
       put_bits(d->res_corrected, 15 * c, 15, word.corrected);
     } else {
       // Garbage while no result is shown, which the output must ignore
@@ -230,10 +237,13 @@ void Bench::check_packet(const Codeword& word, uint64_t last_user) {
       return;
     }
   }
-  uint64_t user = static_cast<uint64_t>(word.cw_index) | (static_cast<uint64_t>(word.uncorrectable) << 3) |
-                  (static_cast<uint64_t>(word.iterations) << 4) |
+  // The uncorrectable flag is given on the last beat only
+  uint64_t user = static_cast<uint64_t>(word.cw_index) | (static_cast<uint64_t>(word.iterations) << 4) |
                   (static_cast<uint64_t>(word.corrected & 0xFFFF) << 9) | (static_cast<uint64_t>(last_bits) << 25);
-  if (packet_user_ != user || last_user != user) fail(where + ": tuser differs from the codeword status");
+  uint64_t flag = static_cast<uint64_t>(word.uncorrectable) << 3;
+  if (beats > 1 && packet_user_ != user) fail(where + ": tuser of the first beat differs from the codeword status");
+  if (last_user != (user | flag)) fail(where + ": tuser of the last beat differs from the codeword status");
+  if (beats > 1 && other_flags_) fail(where + ": uncorrectable set on a beat other than the last");
 }
 
 void Bench::step(bool check) {
@@ -263,7 +273,11 @@ void Bench::step(bool check) {
     // Payload beats and statistics events
     if (d->m_axis_pay_tvalid && d->m_axis_pay_tready) {
       uint64_t user = d->m_axis_pay_tuser;
-      if (packet_.empty()) packet_user_ = user;
+      if (packet_.empty()) {
+        packet_user_ = user;
+        other_flags_ = false;
+      }
+      if (!d->m_axis_pay_tlast && ((user >> 3) & 1)) other_flags_ = true;
       for (int i = 0; i < kLine; i++) packet_.push_back((d->m_axis_pay_tdata[i / 32] >> (i % 32)) & 1u);
       if (d->m_axis_pay_tlast) {
         if (checked_ >= static_cast<long>(codewords_.size())) {
@@ -293,12 +307,16 @@ void Bench::step(bool check) {
         fail("release of core " + std::to_string(c) + " without a result");
         continue;
       }
+      if (cores_[c].check_wait > 0) fail("release of core " + std::to_string(c) + " before its final check");
       cores_[c].showing = false;
       cores_[c].queue.pop_front();
       cores_[c].delay = settings_.max_delay ? static_cast<int>(below(rng_, settings_.max_delay + 1)) : 0;
       released_++;
     }
-    for (int c = 0; c < kCores; c++) cores_[c].data = next[c];
+    for (int c = 0; c < kCores; c++) {
+      cores_[c].data = next[c];
+      if (cores_[c].showing && cores_[c].check_wait > 0) cores_[c].check_wait--;
+    }
   }
 
   d->clk = 1;
@@ -323,10 +341,12 @@ bool Bench::run(long codewords, long watchdog) {
     }
     for (auto& core : cores_) {
       if (core.showing || core.queue.empty()) continue;
-      if (core.delay > 0)
+      if (core.delay > 0) {
         core.delay--;
-      else
+      } else {
         core.showing = true;
+        core.check_wait = settings_.max_check ? static_cast<int>(below(rng_, settings_.max_check + 1)) : 0;
+      }
     }
     step(true);
     if (!error_.empty()) break;
@@ -388,6 +408,12 @@ int main(int argc, char** argv) {
   Settings backpressure;
   backpressure.ready_rate = 0.7;
   backpressure.max_delay = 20;
+  backpressure.max_check = 40;
+
+  // Final checks that end after the packet could have gone out
+  Settings late_check;
+  late_check.max_check = 120;
+  late_check.shapes = {{32, 4, 9}, {17, 4, 12}, {256, 8, 40}, {64, 4, 8}};
   Settings stalled;
   stalled.hold_cycles = 3000;
   stalled.ready_rate = 0.5;
@@ -402,6 +428,7 @@ int main(int argc, char** argv) {
       {"random_streaming", [&] { return random_case("seed_out_random_streaming", 2000, streaming); }},
       {"stalled_then_drained", [&] { return random_case("seed_out_stalled", 300, stalled); }},
       {"short_codewords", [&] { return random_case("seed_out_short_codewords", 2000, short_words); }},
+      {"late_final_check", [&] { return random_case("seed_out_late_check", 600, late_check); }},
       {"rate_default_code",
        [] {
          double rate = 0;

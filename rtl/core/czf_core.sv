@@ -63,6 +63,14 @@ module czf_core
   logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] row_shift;
   logic [LANES-1:0][COLUMN_WORDS-1:0][LAYERS-1:0] column_layers;
 
+  // Schedule copy for the final check
+  logic check_rd_en;
+  logic [LAYER_W-1:0] check_rd_position;
+  logic [ENTRY_COUNT_W-1:0] check_width;
+  logic [LANES-1:0][ENTRY_COUNT_W-1:0] check_count;
+  logic [LANES-1:0][SLOTS-1:0][COLUMN_WORD_W-1:0] check_word;
+  logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] check_shift;
+
   // Stage I
   logic [LANES-1:0] issue_valid;
   logic [LANES-1:0][COLUMN_WORD_W-1:0] issue_word;
@@ -73,7 +81,6 @@ module czf_core
   logic [LANES-1:0][EDGE_W-1:0] issue_edge;
   logic issue_first;
   logic issue_last;
-  logic issue_sweep;
   logic issue_message;
   logic [LAYER_W-1:0] issue_position;
   logic flush;
@@ -96,8 +103,10 @@ module czf_core
   logic unload_start;
   desc_t unload_desc;
   logic [ITER_W-1:0] unload_iterations;
-  logic unload_uncorrectable;
+  logic unload_check;
   logic unload_busy;
+  logic unload_active;
+  logic check_busy;
   logic [LANES-1:0][ROWS-1:0] unload_hard;
   logic [LANES-1:0][ROWS-1:0] unload_channel;
 
@@ -117,8 +126,17 @@ module czf_core
       .row_edge     (row_edge),
       .row_word     (row_word),
       .row_shift    (row_shift),
+      .check_rd_en      (check_rd_en),
+      .check_rd_position(check_rd_position),
+      .check_width      (check_width),
+      .check_count      (check_count),
+      .check_word       (check_word),
+      .check_shift      (check_shift),
       .column_layers(column_layers)
   );
+
+  // The next unload waits for the check, which still reads the last one's hard decisions
+  assign unload_busy = unload_active || check_busy;
 
   czf_core_ctrl #(
       .CFG     (CFG),
@@ -152,7 +170,6 @@ module czf_core
       .issue_edge          (issue_edge),
       .issue_first         (issue_first),
       .issue_last          (issue_last),
-      .issue_sweep         (issue_sweep),
       .issue_message       (issue_message),
       .issue_position      (issue_position),
       .flush               (flush),
@@ -171,7 +188,7 @@ module czf_core
       .unload_start        (unload_start),
       .unload_desc         (unload_desc),
       .unload_iterations   (unload_iterations),
-      .unload_uncorrectable(unload_uncorrectable),
+      .unload_check        (unload_check),
       .unload_busy         (unload_busy),
       .res_valid           (res_valid),
       .iteration_start     (iteration_start)
@@ -196,7 +213,6 @@ module czf_core
       .issue_edge    (issue_edge),
       .issue_first   (issue_first),
       .issue_last    (issue_last),
-      .issue_sweep   (issue_sweep),
       .issue_message (issue_message),
       .issue_position(issue_position),
       .flush         (flush),
@@ -223,12 +239,13 @@ module czf_core
       .clk                (clk),
       .rst_n              (rst_n),
       .z                  (Z_WIDTH'(hdr.z)),
+      .mb                 (hdr.mb),
       .nb                 (COLUMN_W'(hdr.nb)),
       .kb                 (COLUMN_W'(hdr.kb)),
       .start              (unload_start),
       .start_desc         (unload_desc),
       .start_iterations   (unload_iterations),
-      .start_uncorrectable(unload_uncorrectable),
+      .start_check        (unload_check),
       .read_valid         (unload_rd_en),
       .read_word          (unload_word),
       .read_last          (unload_last),
@@ -236,7 +253,14 @@ module czf_core
       .read_written       (unload_written),
       .hard               (unload_hard),
       .channel            (unload_channel),
-      .busy               (unload_busy),
+      .busy               (unload_active),
+      .check_rd_en        (check_rd_en),
+      .check_rd_position  (check_rd_position),
+      .check_width        (check_width),
+      .check_count        (check_count),
+      .check_word         (check_word),
+      .check_shift        (check_shift),
+      .check_busy         (check_busy),
       .res_valid          (res_valid),
       .res                (res),
       .res_release        (res_release),

@@ -55,7 +55,6 @@ module czf_core_ctrl
     output logic [  LANES-1:0][       EDGE_W-1:0] issue_edge,
     output logic                                  issue_first,
     output logic                                  issue_last,
-    output logic                                  issue_sweep,
     output logic                                  issue_message,
     output logic [LAYER_W-1:0]                    issue_position,
     output logic                                  flush,
@@ -78,7 +77,7 @@ module czf_core_ctrl
     output logic                                      unload_start,
     output desc_t                                     unload_desc,
     output logic  [       ITER_W-1:0]                 unload_iterations,
-    output logic                                      unload_uncorrectable,
+    output logic                                      unload_check,
     input  logic                                      unload_busy,
     input  logic                                      res_valid,
 
@@ -92,7 +91,6 @@ module czf_core_ctrl
   typedef enum logic [2:0] {
     ST_IDLE,
     ST_DECODE,
-    ST_SWEEP,
     ST_DONE,
     ST_UNLOAD
   } state_e;
@@ -101,26 +99,11 @@ module czf_core_ctrl
   typedef struct packed {
     logic valid;
     logic last;
-    logic sweep;
     logic [LAYER_W-1:0] position;
     logic [ITER_COUNT_W-1:0] iteration;
     logic [ENTRY_COUNT_W-1:0] width;
     logic [LANES-1:0][ENTRY_COUNT_W-1:0] count;
   } tag_t;
-
-  // Lowest set bit of a layer mask
-  function automatic logic [LAYER_W:0] first_layer(logic [LAYERS-1:0] mask);
-    for (int position = 0; position < LAYERS; position++) begin
-      if (mask[position]) return {1'b1, LAYER_W'(position)};
-    end
-    return '0;
-  endfunction
-
-  function automatic logic [LAYERS-1:0] layers_above(logic [LAYER_W-1:0] position);
-    logic [LAYERS-1:0] mask;
-    for (int index = 0; index < LAYERS; index++) mask[index] = (index > 32'(position));
-    return mask;
-  endfunction
 
   state_e state;
   desc_t queued_desc;
@@ -142,8 +125,6 @@ module czf_core_ctrl
   logic [LANES-1:0][SLOTS-1:0][COLUMN_WORD_W-1:0] layer_word;
   logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] layer_shift;
   logic [LANES-1:0][SLOTS-1:0] remaining;
-  logic [LAYERS-1:0] sweep_mask;
-  logic sweep_loaded;
 
   // Per column state
   logic [LANES-1:0][COLUMN_WORDS-1:0] pending;
@@ -154,7 +135,6 @@ module czf_core_ctrl
   logic [LAYERS-1:0] layer_valid;
   logic [LAYERS-1:0] layer_clear;
   logic [LAYERS-1:0] set_mask;
-  logic [LAYERS-1:0] sweep_need;
   logic [LAYERS-1:0] layer_valid_next;
   logic [LAYERS-1:0] layer_mask;
 
@@ -172,7 +152,7 @@ module czf_core_ctrl
 
   // Result of the decode
   logic [ITER_W-1:0] done_iterations;
-  logic done_uncorrectable;
+  logic done_check;
 
   // Unload sequencing
   logic [COLUMN_WORD_W-1:0] unload_count;
@@ -192,17 +172,13 @@ module czf_core_ctrl
   logic tail_layer;
   logic load_layer;
   logic [LAYER_W-1:0] load_position;
-  logic [LAYER_W:0] sweep_next;
-  logic [LAYER_W-1:0] sweep_first;
   logic [LAYER_W-1:0] next_position;
   logic [LAYER_W-1:0] after_next_position;
 
   // Pass one end
   logic b2_last_real;
   logic pass_end;
-  logic b2_last_sweep;
   logic stop;
-  logic fail;
   logic drained;
 
   assign layer_mask   = (LAYERS'(1) << mb) - 1'b1;
@@ -236,7 +212,7 @@ module czf_core_ctrl
 
   // Hold the last group so that pass two follows the previous layer's
   assign would_finish = (remaining_after == '0);
-  assign hold = would_finish && (state == ST_DECODE) && (cend_distance >= DISTANCE_W'(HOLD_DISTANCE));
+  assign hold = would_finish && (cend_distance >= DISTANCE_W'(HOLD_DISTANCE));
   assign final_issue = issuing && would_finish && !hold;
 
   // Find the read rotation of every slot beside the pick, not after it, because the pick
@@ -273,19 +249,15 @@ module czf_core_ctrl
 
   assign issue_first = !layer_started;
   assign issue_last = final_issue;
-  assign issue_sweep = (state == ST_SWEEP);
   assign issue_message = (state == ST_DECODE) && (iteration != '0);
   assign issue_position = position;
   assign iteration_start = (issue_valid != '0) && !layer_started && (state == ST_DECODE) &&
       (position == '0);
 
-  // Find the next layer, in processing order or among those the sweep checks
+  // Find the next layer in processing order
   assign next_position = (32'(position) + 1 == 32'(mb)) ? '0 : position + 1'b1;
   assign after_next_position = (32'(next_position) + 1 == 32'(mb)) ? '0 : next_position + 1'b1;
-  assign sweep_first = LAYER_W'(first_layer(sweep_mask));
-  assign sweep_next = first_layer(sweep_mask & layers_above(position));
-  assign tail_layer = (state == ST_SWEEP) ? !sweep_next[LAYER_W] :
-      ((32'(position) + 1 == 32'(mb)) && (32'(iteration) + 1 == 32'(iter_limit)));
+  assign tail_layer = (32'(position) + 1 == 32'(mb)) && (32'(iteration) + 1 == 32'(iter_limit));
 
   // Load layers and prefetch the one after
   always_comb begin
@@ -296,21 +268,10 @@ module czf_core_ctrl
     if (start) begin
       load_layer = 1'b1;
       sched_rd_position = (mb == MB_W'(1)) ? '0 : LAYER_W'(1);
-    end else if (state == ST_SWEEP && !sweep_loaded) begin
-      load_layer = 1'b1;
-      load_position = LAYER_W'(sweep_first);
-      sched_rd_position = LAYER_W'(first_layer(sweep_mask & layers_above(LAYER_W'(sweep_first))));
     end else if (final_issue && !tail_layer) begin
       load_layer = 1'b1;
-      if (state == ST_SWEEP) begin
-        load_position = LAYER_W'(sweep_next);
-        sched_rd_position = LAYER_W'(first_layer(sweep_mask & layers_above(LAYER_W'(sweep_next))));
-      end else begin
-        load_position = next_position;
-        sched_rd_position = after_next_position;
-      end
-    end else if (state == ST_DECODE && drained && sweep_need != '0) begin
-      sched_rd_position = LAYER_W'(first_layer(sweep_need));
+      load_position = next_position;
+      sched_rd_position = after_next_position;
     end else if (issuing) begin
       sched_rd_en = 1'b0;
     end
@@ -341,8 +302,7 @@ module czf_core_ctrl
       iteration <= '0;
       remaining <= '0;
       cend_distance <= '0;
-      sweep_loaded <= 1'b0;
-    end else if (stop || fail) begin
+    end else if (stop) begin
       issuing <= 1'b0;
       layer_started <= 1'b0;
       remaining <= '0;
@@ -370,9 +330,7 @@ module czf_core_ctrl
       if (start) begin
         iteration <= '0;
         cend_distance <= '0;
-        sweep_loaded <= 1'b0;
       end
-      if (state == ST_SWEEP && !sweep_loaded) sweep_loaded <= 1'b1;
     end
   end
 
@@ -380,7 +338,6 @@ module czf_core_ctrl
   always_comb begin
     tag_i.valid = (issue_valid != '0);
     tag_i.last = final_issue;
-    tag_i.sweep = (state == ST_SWEEP);
     tag_i.position = position;
     tag_i.iteration = iteration;
     tag_i.width = layer_width;
@@ -393,7 +350,7 @@ module czf_core_ctrl
       tag_b1 <= '0;
       tag_b2 <= '0;
       tag_c  <= '0;
-    end else if (stop || fail) begin
+    end else if (stop) begin
       tag_a  <= '0;
       tag_b1 <= '0;
       tag_b2 <= '0;
@@ -408,12 +365,10 @@ module czf_core_ctrl
   end
 
   // Update the flags at the end of pass one and test for a stop in the cycle after
-  assign b2_last_real = tag_b2.valid && tag_b2.last && !tag_b2.sweep;
-  assign b2_last_sweep = tag_b2.valid && tag_b2.last && tag_b2.sweep;
+  assign b2_last_real = tag_b2.valid && tag_b2.last;
   assign pass_end = tag_c.valid;
   assign stop = pass_end && (((layer_valid & ~layer_clear) | ~layer_mask) == '1);
-  assign fail = b2_last_sweep && !b2_clean;
-  assign flush = stop || fail;
+  assign flush = stop;
 
   always_comb begin
     layer_clear = '0;
@@ -482,9 +437,9 @@ module czf_core_ctrl
           written[lane][c_word[lane]]  <= 1'b1;
           rotation[lane][c_word[lane]] <= c_shift[lane];
         end
-        if (issue_valid[lane] && state == ST_DECODE) pending[lane][issue_word[lane]] <= 1'b1;
+        if (issue_valid[lane]) pending[lane][issue_word[lane]] <= 1'b1;
       end
-      if (stop || fail) pending <= '0;
+      if (stop) pending <= '0;
       if (start) begin
         pending <= '0;
         written <= '0;
@@ -492,13 +447,12 @@ module czf_core_ctrl
     end
   end
 
-  // The last write's clears are still in flight when the pipeline drains, so the sweep
-  // takes its layers from the next flag values
+  // Leave the decode once the last pass two has written. Whether the codeword is
+  // uncorrectable is decided by the final check after the unload.
   assign drained = !issuing && !tag_a.valid && !tag_b1.valid && !tag_b2.valid && !tag_c.valid &&
       !c_active;
-  assign sweep_need = ~layer_valid_next & layer_mask;
 
-  // Sequence decode, sweep and unload
+  // Sequence decode and unload
   assign unload_ready = !res_valid && !unload_busy;
   assign unload_rd_en = (state == ST_DONE && unload_ready) || (state == ST_UNLOAD);
   assign unload_word = (state == ST_UNLOAD) ? unload_count : '0;
@@ -506,7 +460,7 @@ module czf_core_ctrl
   assign unload_start = (state == ST_DONE) && unload_ready;
   assign unload_desc = decode_desc;
   assign unload_iterations = done_iterations;
-  assign unload_uncorrectable = done_uncorrectable;
+  assign unload_check = done_check;
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_unload
     assign unload_rotation[lane] = rotation[lane][unload_word];
@@ -519,28 +473,18 @@ module czf_core_ctrl
     if (!rst_n) begin
       state <= ST_IDLE;
       unload_count <= '0;
-      sweep_mask <= '0;
       done_iterations <= '0;
-      done_uncorrectable <= 1'b0;
+      done_check <= 1'b0;
     end else begin
       case (state)
         ST_DECODE: begin
           if (stop) begin
             done_iterations <= ITER_W'(tag_c.iteration) + 1'b1;
-            done_uncorrectable <= 1'b0;
+            done_check <= 1'b0;
             state <= ST_DONE;
           end else if (drained) begin
             done_iterations <= iter_limit;
-            done_uncorrectable <= 1'b0;
-            sweep_mask <= sweep_need;
-            state <= (sweep_need == '0) ? ST_DONE : ST_SWEEP;
-          end
-        end
-        ST_SWEEP: begin
-          if (fail) begin
-            done_uncorrectable <= 1'b1;
-            state <= ST_DONE;
-          end else if (sweep_loaded && drained) begin
+            done_check <= 1'b1;
             state <= ST_DONE;
           end
         end
@@ -607,7 +551,7 @@ module czf_core_ctrl
 
   // Pass two follows the last group of a real layer
   assert property (@(posedge clk) disable iff (!rst_n)
-      pass_end |-> tag_c.last && !tag_c.sweep && (32'(tag_c.position) < 32'(mb)))
+      pass_end |-> tag_c.last && (32'(tag_c.position) < 32'(mb)))
   else $error("czf_core_ctrl: pass two without a finished pass one");
 
   // Pass two windows never overlap

@@ -39,7 +39,6 @@ module czf_core_dp
     input logic [  LANES-1:0][       EDGE_W-1:0] issue_edge,
     input logic                                  issue_first,
     input logic                                  issue_last,
-    input logic                                  issue_sweep,
     input logic                                  issue_message,
     input logic [LAYER_W-1:0]                    issue_position,
     input logic                                  flush,
@@ -113,7 +112,6 @@ module czf_core_dp
   logic [LANES-1:0][EDGE_W-1:0] a_edge;
   logic a_first;
   logic a_last;
-  logic a_sweep;
   logic a_message;
   logic [LAYER_W-1:0] a_position;
 
@@ -125,13 +123,11 @@ module czf_core_dp
   logic [LANES-1:0][EDGE_W-1:0] b1_edge;
   logic b1_first;
   logic b1_last;
-  logic b1_sweep;
   logic [LAYER_W-1:0] b1_position;
 
   // Stage B2 registers
   logic b2_valid;
   logic b2_last;
-  logic b2_sweep;
   logic [LAYER_W-1:0] b2_position;
 
   check_t [ROWS-1:0] check_rd_data;
@@ -184,7 +180,6 @@ module czf_core_dp
     a_edge <= issue_edge;
     a_first <= issue_first;
     a_last <= issue_last;
-    a_sweep <= issue_sweep;
     a_message <= issue_message;
     a_position <= issue_position;
 
@@ -194,11 +189,9 @@ module czf_core_dp
     b1_edge <= a_edge;
     b1_first <= a_first;
     b1_last <= a_last;
-    b1_sweep <= a_sweep;
     b1_position <= a_position;
 
     b2_last <= b1_last;
-    b2_sweep <= b1_sweep;
     b2_position <= b1_position;
   end
 
@@ -341,7 +334,7 @@ module czf_core_dp
     assign b1_mag[lane]  = mag_b1;
     assign b1_sign[lane] = sign_b1;
     assign b1_hard[lane] = hard_b1;
-    assign b1_push[lane] = b1_valid[lane] && !b1_sweep;
+    assign b1_push[lane] = b1_valid[lane];
 
     // Move the Q buffer pointers, reading one entry ahead of C
     always_comb begin
@@ -422,7 +415,7 @@ module czf_core_dp
       .WRITE_THROUGH(1'b0)
   ) u_check_ram (
       .clk    (clk),
-      .wr_en  (b2_valid && b2_last && !b2_sweep),
+      .wr_en  (b2_valid && b2_last),
       .wr_addr(b2_position),
       .wr_data(layer_check),
       .rd_en  ((issue_valid != '0) && issue_message),
@@ -455,7 +448,7 @@ module czf_core_dp
 
   // Hold the layer state for pass two
   always_ff @(posedge clk) begin
-    if (b2_valid && b2_last && !b2_sweep) final_check <= layer_check;
+    if (b2_valid && b2_last) final_check <= layer_check;
   end
 
 `ifndef SYNTHESIS

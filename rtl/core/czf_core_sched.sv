@@ -34,6 +34,14 @@ module czf_core_sched
     output logic [        LANES-1:0][        SLOTS-1:0][COLUMN_WORD_W-1:0] row_word,
     output logic [        LANES-1:0][        SLOTS-1:0][   ROTATION_W-1:0] row_shift,
 
+    // Layer read by the final check, data one cycle later
+    input  logic                                                           check_rd_en,
+    input  logic [      LAYER_W-1:0]                                       check_rd_position,
+    output logic [ENTRY_COUNT_W-1:0]                                       check_width,
+    output logic [        LANES-1:0][ENTRY_COUNT_W-1:0]                    check_count,
+    output logic [        LANES-1:0][        SLOTS-1:0][COLUMN_WORD_W-1:0] check_word,
+    output logic [        LANES-1:0][        SLOTS-1:0][   ROTATION_W-1:0] check_shift,
+
     // Layers that hold each column block, by processing position
     output logic [LANES-1:0][COLUMN_WORDS-1:0][LAYERS-1:0] column_layers
 );
@@ -45,6 +53,13 @@ module czf_core_sched
     logic [LANES-1:0][SLOTS-1:0][COLUMN_WORD_W-1:0] word;
     logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] shift;
   } row_t;
+
+  typedef struct packed {
+    logic [ENTRY_COUNT_W-1:0] width;
+    logic [LANES-1:0][ENTRY_COUNT_W-1:0] count;
+    logic [LANES-1:0][SLOTS-1:0][COLUMN_WORD_W-1:0] word;
+    logic [LANES-1:0][SLOTS-1:0][ROTATION_W-1:0] shift;
+  } check_row_t;
 
   row_t stage;
   row_t stage_next;
@@ -122,6 +137,36 @@ module czf_core_sched
       .rd_addr(rd_position),
       .rd_data(row_data)
   );
+
+  // Keep a copy for the final check, which runs beside the next codeword's decode
+  check_row_t check_wr_data;
+  check_row_t check_data;
+
+  assign check_wr_data = '{
+          width: stage_next.width,
+          count: stage_next.count,
+          word: stage_next.word,
+          shift: stage_next.shift
+      };
+
+  czf_ram_1r1w #(
+      .WIDTH($bits(check_row_t)),
+      .DEPTH(LAYERS),
+      .WRITE_THROUGH(1'b0)
+  ) u_check_ram (
+      .clk    (clk),
+      .wr_en  (sched_valid && layer_close),
+      .wr_addr(LAYER_W'(sched_entry.position)),
+      .wr_data(check_wr_data),
+      .rd_en  (check_rd_en),
+      .rd_addr(check_rd_position),
+      .rd_data(check_data)
+  );
+
+  assign check_width = check_data.width;
+  assign check_count = check_data.count;
+  assign check_word  = check_data.word;
+  assign check_shift = check_data.shift;
 
   assign row_width = row_data.width;
   assign row_count = row_data.count;

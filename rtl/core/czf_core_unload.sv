@@ -15,12 +15,16 @@ module czf_core_unload
     localparam int unsigned COLUMN_WORDS = CFG.NB_MAX / LANES,
     localparam int unsigned COLUMN_WORD_W = $clog2(COLUMN_WORDS),
     localparam int unsigned COLUMN_W = $clog2(CFG.NB_MAX + 1),
-    localparam int unsigned ROTATION_W = $clog2(CFG.Z_MAX)
+    localparam int unsigned SLOTS = (CFG.ROW_WEIGHT_MAX < COLUMN_WORDS) ? CFG.ROW_WEIGHT_MAX : COLUMN_WORDS,
+    localparam int unsigned ENTRY_COUNT_W = $clog2(SLOTS + 1),
+    localparam int unsigned ROTATION_W = $clog2(CFG.Z_MAX),
+    localparam int unsigned LAYER_W = $clog2(CFG.MB_MAX)
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic [ Z_WIDTH-1:0] z,
+    input logic [    MB_W-1:0] mb,
     input logic [COLUMN_W-1:0] nb,
     input logic [COLUMN_W-1:0] kb,
 
@@ -28,7 +32,7 @@ module czf_core_unload
     input logic               start,
     input desc_t              start_desc,
     input logic  [ITER_W-1:0] start_iterations,
-    input logic               start_uncorrectable,
+    input logic               start_check,
 
     // One column word per cycle, read by the datapath
     input  logic                                     read_valid,
@@ -39,6 +43,15 @@ module czf_core_unload
     input  logic [        LANES-1:0][      ROWS-1:0] hard,
     input  logic [        LANES-1:0][      ROWS-1:0] channel,
     output logic                                     busy,
+
+    // Final check against the schedule copy
+    output logic                                                           check_rd_en,
+    output logic [      LAYER_W-1:0]                                       check_rd_position,
+    input  logic [ENTRY_COUNT_W-1:0]                                       check_width,
+    input  logic [        LANES-1:0][ENTRY_COUNT_W-1:0]                    check_count,
+    input  logic [        LANES-1:0][        SLOTS-1:0][COLUMN_WORD_W-1:0] check_word,
+    input  logic [        LANES-1:0][        SLOTS-1:0][   ROTATION_W-1:0] check_shift,
+    output logic                                                           check_busy,
 
     // Result and output buffer
     output logic       res_valid,
@@ -75,6 +88,13 @@ module czf_core_unload
   logic [LANES-1:0][LANE_COUNT_W-1:0] u3_count;
   logic [TOTAL_W-1:0] u3_sum;
   logic [TOTAL_W-1:0] corrected;
+
+  logic check_wanted;
+  logic check_request;
+  logic check_done;
+  logic check_fail;
+  logic [LANES-1:0] check_wr_en;
+  logic [LANES-1:0][ROWS-1:0] check_wr_data;
 
   always_ff @(posedge clk) begin
     for (int row = 0; row < ROWS; row++) row_mask[row] <= (Z_WIDTH'(row) < z);
@@ -137,7 +157,37 @@ module czf_core_unload
         .rd_addr(COLUMN_WORD_W'(obuf_rd.address[lane])),
         .rd_data(obuf_data[lane])
     );
+
+    // Every block goes to the final check, parity included
+    assign check_wr_en[lane]   = u2_valid && u2_column_valid[lane];
+    assign check_wr_data[lane] = u2_hard[lane] & row_mask;
   end
+
+  // Check every layer on the unloaded hard decisions once the last word is written. The
+  // check runs beside the next codeword's decode, so it adds no core time.
+  assign check_request = u2_valid && u2_last && check_wanted;
+
+  czf_core_check #(
+      .CFG(CFG)
+  ) u_check (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .z                (z),
+      .mb               (mb),
+      .hard_wr_en       (check_wr_en),
+      .hard_wr_word     (u2_word),
+      .hard_wr_data     (check_wr_data),
+      .request          (check_request),
+      .sched_rd_en      (check_rd_en),
+      .sched_rd_position(check_rd_position),
+      .row_width        (check_width),
+      .row_count        (check_count),
+      .row_word         (check_word),
+      .row_shift        (check_shift),
+      .busy             (check_busy),
+      .done             (check_done),
+      .fail             (check_fail)
+  );
 
   always_ff @(posedge clk) begin
     u2_last <= u1_last;
@@ -159,14 +209,23 @@ module czf_core_unload
       corrected <= '0;
       res_valid <= 1'b0;
       res <= '0;
+      check_wanted <= 1'b0;
     end else begin
       if (start) begin
         corrected <= '0;
         res.desc <= start_desc;
         res.iterations <= start_iterations;
-        res.uncorrectable <= start_uncorrectable;
+        res.uncorrectable <= 1'b0;
+        res.checked <= !start_check;
+        check_wanted <= start_check;
       end else if (u3_valid) begin
         corrected <= u3_sum;
+      end
+
+      // A stopped codeword needs no check, one at the limit is marked when its check ends
+      if (check_done) begin
+        res.uncorrectable <= check_fail;
+        res.checked <= 1'b1;
       end
 
       if (u3_valid && u3_last) begin
@@ -181,11 +240,18 @@ module czf_core_unload
   assign busy = u1_valid || u2_valid || u3_valid;
 
 `ifndef SYNTHESIS
-  // Result held until released
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid && !res_release |=> res_valid && $stable(
-      res
-  ))
+  // Result held until released, the check outcome set once
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && !res_release |=> res_valid && $stable(res.desc) && $stable(res.iterations) &&
+      $stable(res.corrected))
   else $error("czf_core_unload: result changed while waiting for release");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      res_valid && res.checked && !res_release |=> res.checked && $stable(res.uncorrectable))
+  else $error("czf_core_unload: check outcome changed after it was given");
+  assert property (@(posedge clk) disable iff (!rst_n) res_release |-> res.checked)
+  else $error("czf_core_unload: release before the final check ended");
+  assert property (@(posedge clk) disable iff (!rst_n) check_done |-> check_wanted && !start)
+  else $error("czf_core_unload: check ended without a codeword waiting for it");
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !res_valid && !busy)
   else $error("czf_core_unload: unload started over an unreleased result");
   assert property (@(posedge clk) disable iff (!rst_n) res_release |-> res_valid)

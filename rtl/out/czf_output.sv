@@ -109,7 +109,9 @@ module czf_output
   assign issue_blocks = (blocks_left > (NB_W + 1)'(group_blocks)) ? group_blocks
                                                                   : blocks_t'(blocks_left);
   assign last_issue = (blocks_left <= (NB_W + 1)'(group_blocks));
-  assign issue = (state == OUT_READ) && room;
+
+  // The last group waits for the core's final check, whose outcome goes out with tlast
+  assign issue = (state == OUT_READ) && room && (!last_issue || res[core_sel].checked);
 
   // Load the next result when idle or while the last group of the current one
   // is read, so codewords follow each other without a gap
@@ -143,6 +145,10 @@ module czf_output
     if (load) current <= res[match_index];
   end
 
+  // The check outcome is taken from the core at the last read instead
+  logic unused_status;
+  assign unused_status = current.checked ^ current.uncorrectable;
+
   // Derive the codeword's geometry and status one cycle after the load. A read
   // group meets these registers in its data stage, when they still belong to
   // its own codeword, and carries what later stages need.
@@ -164,9 +170,9 @@ module czf_output
     info.user.last_bits <= (payload_tail == '0) ? LINE_COUNT_W'(LINE) : LINE_COUNT_W'(payload_tail);
     info.user.corrected <= 16'(current.corrected);
     info.user.iterations <= current.iterations;
-    info.user.uncorrectable <= current.uncorrectable;
+    info.user.uncorrectable <= 1'b0;
     info.user.cw_index <= current.desc.cw_index;
-    info.event_info.uncorrectable <= current.uncorrectable;
+    info.event_info.uncorrectable <= 1'b0;
     info.event_info.iterations <= current.iterations;
     info.event_info.corrected <= current.corrected;
     info.event_info.code_bits <= CW_BITS_W'(32'(current.desc.nb) * 32'(current.desc.z));
@@ -200,6 +206,7 @@ module czf_output
   logic [LANE_W-1:0] data_rotate;
   blocks_t data_blocks;
   logic [CORE_W-1:0] data_core;
+  logic data_uncorrectable;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,6 +225,7 @@ module czf_output
       data_rotate <= next_block[LANE_W-1:0];
       data_blocks <= issue_blocks;
       data_core   <= core_sel;
+      data_uncorrectable <= last_issue && res[core_sel].uncorrectable;
     end
   end
 
@@ -266,6 +274,8 @@ module czf_output
       group_bits <= multiple[data_blocks];
       group_align <= align_len;
       group_info <= info;
+      group_info.user.uncorrectable <= data_uncorrectable;
+      group_info.event_info.uncorrectable <= data_uncorrectable;
     end
   end
 
@@ -335,6 +345,7 @@ module czf_output
       fifo_in_valid = 1'b1;
       fifo_in.data  = acc_next[LINE-1:0];
       fifo_in.last  = !overflow;
+      fifo_in.info.user.uncorrectable = trim_info.user.uncorrectable && !overflow;
     end
   end
 
@@ -424,6 +435,16 @@ module czf_output
   // A waiting final beat never holds more than one beat
   assert property (@(posedge clk) disable iff (!rst_n) pending |-> 32'(fill) <= LINE)
   else $error("czf_output: final beat overfull");
+
+  // Last read only after the final check
+  assert property (@(posedge clk) disable iff (!rst_n)
+      issue && last_issue |-> res[core_sel].checked)
+  else $error("czf_output: last group read before the final check");
+
+  // Uncorrectable only on a last beat
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_pay_tvalid && m_axis_pay_tuser.uncorrectable |-> m_axis_pay_tlast)
+  else $error("czf_output: uncorrectable set on a beat other than the last");
 
   // Reads only from the core holding the loaded result
   assert property (@(posedge clk) disable iff (!rst_n)
