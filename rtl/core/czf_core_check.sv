@@ -90,8 +90,8 @@ module czf_core_check
   end
 
   // Walk every layer, one slot of every lane per cycle
-  assign layer_end = (state == CK_RUN) && (slot + 1'b1 == layer_width);
-  assign walk_end = layer_end && (32'(position) + 1 == 32'(mb));
+  assign layer_end  = (state == CK_RUN) && (slot + 1'b1 == layer_width);
+  assign walk_end   = layer_end && (32'(position) + 1 == 32'(mb));
   assign load_layer = (state == CK_FIRST) || (layer_end && !walk_end);
 
   always_comb begin
@@ -115,7 +115,7 @@ module czf_core_check
       slot <= '0;
     end else begin
       case (state)
-        CK_IDLE: if (request) state <= CK_FIRST;
+        CK_IDLE:  if (request) state <= CK_FIRST;
         CK_FIRST: begin
           state <= CK_RUN;
           position <= '0;
@@ -132,7 +132,7 @@ module czf_core_check
           end
         end
         CK_DRAIN: if (!k1_valid && !k2_valid && !k3_last) state <= CK_IDLE;
-        default: state <= CK_IDLE;
+        default:  state <= CK_IDLE;
       endcase
     end
   end
@@ -200,7 +200,9 @@ module czf_core_check
 
     k2_first <= k1_first;
     k2_last  <= k1_last;
-    for (int lane = 0; lane < LANES; lane++) k2_rotated[lane] <= k1_lane[lane] ? k1_rotated[lane] : '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      k2_rotated[lane] <= k1_lane[lane] ? k1_rotated[lane] : '0;
+    end
   end
 
   // Add up the layer's rotated blocks

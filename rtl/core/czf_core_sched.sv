@@ -165,13 +165,13 @@ module czf_core_sched
 
   assign check_width = check_data.width;
   assign check_count = check_data.count;
-  assign check_word  = check_data.word;
+  assign check_word = check_data.word;
   assign check_shift = check_data.shift;
 
   assign row_width = row_data.width;
   assign row_count = row_data.count;
-  assign row_edge  = row_data.edge_base;
-  assign row_word  = row_data.word;
+  assign row_edge = row_data.edge_base;
+  assign row_word = row_data.word;
   assign row_shift = row_data.shift;
 
 `ifndef SYNTHESIS

@@ -242,11 +242,18 @@ module czf_core_unload
 `ifndef SYNTHESIS
   // Result held until released, the check outcome set once
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && !res_release |=> res_valid && $stable(res.desc) && $stable(res.iterations) &&
-      $stable(res.corrected))
+      res_valid && !res_release |=> res_valid && $stable(
+      res.desc
+  ) && $stable(
+      res.iterations
+  ) && $stable(
+      res.corrected
+  ))
   else $error("czf_core_unload: result changed while waiting for release");
   assert property (@(posedge clk) disable iff (!rst_n)
-      res_valid && res.checked && !res_release |=> res.checked && $stable(res.uncorrectable))
+      res_valid && res.checked && !res_release |=> res.checked && $stable(
+      res.uncorrectable
+  ))
   else $error("czf_core_unload: check outcome changed after it was given");
   assert property (@(posedge clk) disable iff (!rst_n) res_release |-> res.checked)
   else $error("czf_core_unload: release before the final check ended");

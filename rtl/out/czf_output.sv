@@ -224,7 +224,7 @@ module czf_output
     if (issue) begin
       data_rotate <= next_block[LANE_W-1:0];
       data_blocks <= issue_blocks;
-      data_core   <= core_sel;
+      data_core <= core_sel;
       data_uncorrectable <= last_issue && res[core_sel].uncorrectable;
     end
   end
@@ -343,8 +343,8 @@ module czf_output
       fifo_in.info  = pending_info;
     end else if (trim_valid && (overflow || trim_last)) begin
       fifo_in_valid = 1'b1;
-      fifo_in.data  = acc_next[LINE-1:0];
-      fifo_in.last  = !overflow;
+      fifo_in.data = acc_next[LINE-1:0];
+      fifo_in.last = !overflow;
       fifo_in.info.user.uncorrectable = trim_info.user.uncorrectable && !overflow;
     end
   end
