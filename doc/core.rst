@@ -175,12 +175,13 @@ meets other work.
    * - Back-to-back codewords
      - The next codeword starts at the last unload read and decodes while the
        check runs. Its own unload waits until the check has ended, because the
-       check still reads the previous hard decisions. Only a codeword that
-       stops within its first iteration can be ready to unload before the
-       check ends (busy for 25 cycles on the default code), and such a
-       codeword leaves the core far inside its time. That unload also waits
-       for the output unit to release the previous result, which happens only
-       after the check.
+       check still reads the previous hard decisions. A stop needs every
+       layer's flag, so the next codeword reaches its unload no earlier than
+       ``W_total + 5`` cycles after the previous last unload read, and the
+       check ends ``W_total + 8`` cycles after it. The wait is therefore at
+       most three cycles, and only after a stop in the first iteration. That
+       unload also waits for the output unit to release the previous result,
+       which happens only after the check.
    * - Output stalled
      - The result waits at ``res_valid``, and the check ends on its own time
        because it needs nothing from the output. The next unload waits for the

@@ -79,6 +79,7 @@ class Suite {
   void case_limit_corrected_late();
   void case_limit_uncorrectable();
   void case_idle_short_unload();
+  void case_check_beside_next_decode();
   void case_output_held();
   void case_switch_during_unload();
   void case_reset();
@@ -495,6 +496,36 @@ void Suite::case_idle_short_unload() {
   });
 }
 
+// Codewords at the limit, each followed by one that stops early, all queued at once, so
+// every final check runs while the next codeword decodes and unloads
+void Suite::case_check_beside_next_decode() {
+  run_case("check_beside_next_decode", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_check_beside_next_decode"));
+    std::vector<std::string> notes;
+    for (const czf::Profile& profile : {czf::default_profile(), profile_z17_shift16(rng), profile_row_weight_32(rng)}) {
+      if (!load(outcome, profile, "Z " + std::to_string(profile.z))) return;
+      std::vector<Job> jobs;
+      for (int i = 0; i < 8; i++) {
+        czf::Llrs llr = i % 2 ? noiseless_codeword(profile, 8, rng) : noise_llrs(profile, rng);
+        Job job = make_job("beside #" + std::to_string(i), profile, llr, rng);
+        job.write = WritePattern::kBurst;
+        job.commit_delay = 0;
+        job.release_delay = 0;
+        jobs.push_back(job);
+      }
+      std::vector<Job> done = run_jobs(outcome, jobs);
+      int overlapped = 0;
+      for (size_t i = 1; i < done.size(); i++) {
+        if (done[i - 1].expect.stop_position < 0 && done[i].commit_cycle < done[i - 1].checked_cycle) overlapped++;
+      }
+      if (overlapped == 0) outcome.fail("no final check ran beside the next codeword at Z " + std::to_string(profile.z));
+      notes.push_back("Z " + std::to_string(profile.z) + ": " + summary(done) + ", " + std::to_string(overlapped) +
+                      " checks beside the next codeword");
+    }
+    for (size_t i = 0; i < notes.size(); i++) outcome.detail += (i ? "; " : "") + notes[i];
+  });
+}
+
 // Output buffer held so a finished codeword must wait to unload
 void Suite::case_output_held() {
   run_case("output_held_full", [&](Outcome& outcome) {
@@ -660,6 +691,10 @@ void Suite::case_targets() {
       const Job& result = done[0];
       if (!result.idle_at_commit) outcome.fail("core was not idle at commit");
       if (result.errors.empty()) core_time = std::max(core_time, result.result_cycle - (result.commit_cycle + 1));
+      if (result.checked_cycle - result.result_cycle != width_total(profile) + 4) {
+        outcome.fail("final check ended " + std::to_string(result.checked_cycle - result.result_cycle) +
+                     " cycles after the result, expected " + std::to_string(width_total(profile) + 4));
+      }
 
       std::vector<long> pulses = pulses_between(result.commit_cycle, result.result_cycle);
       if (static_cast<int>(pulses.size()) != profile.iter_limit) {
@@ -750,6 +785,7 @@ int Suite::run() {
   case_limit_corrected_late();
   case_limit_uncorrectable();
   case_idle_short_unload();
+  case_check_beside_next_decode();
   case_output_held();
   case_switch_during_unload();
   case_reset();
