@@ -263,3 +263,7 @@ default code's cycle model, and at most 261 cycles per codeword.
 
 Before the final check moved behind the unload, the same run measured 260
 cycles for failing codewords and 263 for codewords corrected in iteration 8.
+
+Without the sweep, ``full/czf_core_ctrl`` of ``make synth`` has 109.4 ps of
+slack at the slow corner. Its worst path still runs from the header input
+``z`` to ``issue_rotation``.
