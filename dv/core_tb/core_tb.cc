@@ -33,6 +33,18 @@ std::string join(const std::vector<long>& values) {
 
 int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
 
+// Sum of the layer widths, the largest lane share of each layer
+int width_total(const czf::Profile& profile) {
+  int total = 0;
+  for (int position = 0; position < profile.mb; position++) {
+    int row = profile.order[position];
+    std::vector<int> count(8, 0);
+    for (int e = 0; e < profile.weight[row]; e++) count[profile.entry[row][e].column % 8]++;
+    total += *std::max_element(count.begin(), count.end());
+  }
+  return total;
+}
+
 class Suite {
  public:
   Suite(VerilatedContext* context, bool long_run)
@@ -66,6 +78,8 @@ class Suite {
   void case_early_stop();
   void case_limit_corrected_late();
   void case_limit_uncorrectable();
+  void case_idle_short_unload();
+  void case_check_beside_next_decode();
   void case_output_held();
   void case_switch_during_unload();
   void case_reset();
@@ -78,6 +92,8 @@ class Suite {
   int failed_ = 0;
   int expected_ = 0;
   int cross_checks_ = 0;
+  long late_core_time_ = -1;
+  long late_check_time_ = -1;
   std::vector<std::string> cross_failures_;
 };
 
@@ -406,7 +422,32 @@ void Suite::case_limit_corrected_late() {
       for (const auto& job : run_jobs(outcome, jobs)) {
         if (job.expect.uncorrectable || job.expect.iterations != limit) outcome.fail("search picked a wrong input");
       }
+
+      // Core time of each one alone in the core, for the target at eight iterations
+      if (limit == 8) {
+        for (auto job : jobs) {
+          job.write = WritePattern::kBurst;
+          job.commit_delay = 0;
+          job.release_delay = 0;
+          std::vector<Job> done = run_jobs(outcome, {job});
+          if (done.empty() || done[0].lost || !done[0].errors.empty()) continue;
+          if (!done[0].idle_at_commit) outcome.fail("core was not idle at the commit of a timed codeword");
+          late_core_time_ = std::max(late_core_time_, done[0].result_cycle - (done[0].commit_cycle + 1));
+
+          // The final check ends a fixed time after the result
+          long check_time = done[0].checked_cycle - done[0].result_cycle;
+          if (check_time != width_total(profile) + 4) {
+            outcome.fail("final check ended " + std::to_string(check_time) + " cycles after the result, expected " +
+                         std::to_string(width_total(profile) + 4));
+          }
+          late_check_time_ = std::max(late_check_time_, check_time);
+        }
+      }
       found_text.push_back(std::to_string(found.size()) + " at limit " + std::to_string(limit));
+      if (limit == 8) {
+        found_text.push_back("core time " + std::to_string(late_core_time_) + " and final check " +
+                             std::to_string(late_check_time_) + " cycles after the result at limit 8");
+      }
     }
     outcome.detail = "codewords with a zero final syndrome and no stop: ";
     for (size_t i = 0; i < found_text.size(); i++) outcome.detail += (i ? ", " : "") + found_text[i];
@@ -428,6 +469,60 @@ void Suite::case_limit_uncorrectable() {
     for (const auto& job : done) uncorrectable += job.expect.uncorrectable ? 1 : 0;
     if (uncorrectable == 0) outcome.fail("no input was uncorrectable under the model");
     outcome.detail = summary(done);
+  });
+}
+
+// Codewords of one column word, so the unload is a single read, each alone in the core
+void Suite::case_idle_short_unload() {
+  run_case("idle_short_unload", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_idle_short_unload"));
+    czf::Profile profile = profile_shared_all(rng, 64, 8);
+    if (!load(outcome, profile, "nb 8")) return;
+    std::vector<Job> done;
+    int idle_after = 0;
+    for (int i = 0; i < 6; i++) {
+      czf::Llrs llr = i % 2 ? noiseless_codeword(profile, 2 + i, rng) : noise_llrs(profile, rng);
+      Job job = make_job("short unload #" + std::to_string(i), profile, llr, rng);
+      job.release_delay = 0;
+      for (const auto& one : run_jobs(outcome, {job})) done.push_back(one);
+
+      // Idle again once the result has been taken
+      harness_.run(8);
+      if (harness_.idle()) idle_after++;
+      else outcome.fail("core not idle 8 cycles after the release of codeword " + std::to_string(i));
+    }
+    outcome.detail = summary(done) + ", idle low from commit to result, idle again after " +
+                     std::to_string(idle_after) + " of 6";
+  });
+}
+
+// Codewords at the limit, each followed by one that stops early, all queued at once, so
+// every final check runs while the next codeword decodes and unloads
+void Suite::case_check_beside_next_decode() {
+  run_case("check_beside_next_decode", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_check_beside_next_decode"));
+    std::vector<std::string> notes;
+    for (const czf::Profile& profile : {czf::default_profile(), profile_z17_shift16(rng), profile_row_weight_32(rng)}) {
+      if (!load(outcome, profile, "Z " + std::to_string(profile.z))) return;
+      std::vector<Job> jobs;
+      for (int i = 0; i < 8; i++) {
+        czf::Llrs llr = i % 2 ? noiseless_codeword(profile, 8, rng) : noise_llrs(profile, rng);
+        Job job = make_job("beside #" + std::to_string(i), profile, llr, rng);
+        job.write = WritePattern::kBurst;
+        job.commit_delay = 0;
+        job.release_delay = 0;
+        jobs.push_back(job);
+      }
+      std::vector<Job> done = run_jobs(outcome, jobs);
+      int overlapped = 0;
+      for (size_t i = 1; i < done.size(); i++) {
+        if (done[i - 1].expect.stop_position < 0 && done[i].commit_cycle < done[i - 1].checked_cycle) overlapped++;
+      }
+      if (overlapped == 0) outcome.fail("no final check ran beside the next codeword at Z " + std::to_string(profile.z));
+      notes.push_back("Z " + std::to_string(profile.z) + ": " + summary(done) + ", " + std::to_string(overlapped) +
+                      " checks beside the next codeword");
+    }
+    for (size_t i = 0; i < notes.size(); i++) outcome.detail += (i ? "; " : "") + notes[i];
   });
 }
 
@@ -481,8 +576,9 @@ void Suite::case_switch_during_unload() {
       size_t waiting = round == 2 ? 0 : 1;
       while (harness_.cycle() < limit && !harness_.drained()) {
         harness_.step();
-        bool ready = round == 2 ? harness_.res_valid() : harness_.outstanding() > 0;
-        if (!harness_.writer_busy() && harness_.outstanding() >= waiting && ready && harness_.idle() &&
+        size_t in_core = harness_.outstanding() + (harness_.result_held() ? 1 : 0);
+        bool ready = round == 2 ? harness_.res_valid() : in_core > 0;
+        if (!harness_.writer_busy() && in_core >= waiting && ready && harness_.idle() &&
             harness_.ibuf_free()) {
           harness_.step();
           harness_.switch_profile(second);
@@ -595,6 +691,10 @@ void Suite::case_targets() {
       const Job& result = done[0];
       if (!result.idle_at_commit) outcome.fail("core was not idle at commit");
       if (result.errors.empty()) core_time = std::max(core_time, result.result_cycle - (result.commit_cycle + 1));
+      if (result.checked_cycle - result.result_cycle != width_total(profile) + 4) {
+        outcome.fail("final check ended " + std::to_string(result.checked_cycle - result.result_cycle) +
+                     " cycles after the result, expected " + std::to_string(width_total(profile) + 4));
+      }
 
       std::vector<long> pulses = pulses_between(result.commit_cycle, result.result_cycle);
       if (static_cast<int>(pulses.size()) != profile.iter_limit) {
@@ -640,6 +740,7 @@ void Suite::case_targets() {
   };
   target("core_cycles_per_iteration", cycles_per_iteration, 30);
   target("core_time_8_iterations", core_time, 261);
+  target("core_time_corrected_in_iteration_8", late_core_time_, 261);
   std::printf("  core time aim 240 cycles: %s\n", core_time >= 0 && core_time <= 240 ? "met" : "not met");
 }
 
@@ -683,6 +784,8 @@ int Suite::run() {
   case_early_stop();
   case_limit_corrected_late();
   case_limit_uncorrectable();
+  case_idle_short_unload();
+  case_check_beside_next_decode();
   case_output_held();
   case_switch_during_unload();
   case_reset();
