@@ -363,7 +363,7 @@ a profile has several faults, its status is the lowest code among them.
      - Validation running
    * - 3
      - ``BAD_Z``
-     - Z outside 16 to 256
+     - Z outside 16 to ``Z_MAX`` (256, or 64 in the layout configuration)
    * - 4
      - ``BAD_MB``
      - ``mb`` outside 4 to 16
@@ -410,7 +410,9 @@ makes it active on both sides. Profiles 1 to 3 have all header fields zero and
 status ``UNCOMMITTED``. The default code has Z = 256, ``mb`` = 8, ``nb`` = 40,
 160 circulants and an iteration limit of 8. Its tables are generated into
 ``rtl/czf_default_code_pkg.sv`` and ``dv/model/czf_default_code.h``, and the
-default code document describes how they were built.
+default code document describes how they were built. A build whose ``Z_MAX``
+is below 256 cannot use the default code, and starts without an active profile
+as described under Layout configuration.
 
 Profile switching
 -----------------
@@ -484,7 +486,7 @@ until the default profile is loaded, ``pready`` stays low.
        3 ``TX_IDLE``, 4 ``RX_IDLE``, 5 ``TX_SWITCH_PENDING``,
        6 ``RX_SWITCH_PENDING``, 7 ``READY``, 9:8 ``TX_ACTIVE``,
        11:10 ``TX_PENDING``, 13:12 ``RX_ACTIVE``, 15:14 ``RX_PENDING``,
-       16 ``VALIDATOR_BUSY``
+       16 ``VALIDATOR_BUSY``, 17 ``TX_NO_PROFILE``, 18 ``RX_NO_PROFILE``
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
@@ -648,6 +650,9 @@ Rules where requests meet
    * - ``CTRL`` write that sets an enable bit while ``AW_LEN`` is not below
        ``k`` of that side's active or pending profile
      - Refused with ``pslverr``
+   * - ``CTRL`` write that sets an enable bit of a side that has no profile
+       and no switch pending
+     - Refused with ``pslverr``
    * - Enable cleared in mid-traffic
      - Takes effect at the side's next superframe boundary (at once in hunt
        and presync), as described above
@@ -669,7 +674,39 @@ cycles), no stream port accepts or offers a transfer (``tready`` and ``tvalid``
 low) and APB transfers do not complete. Every codeword in flight is lost, every
 counter is zero, both sides are disabled, the framer settings and interrupt
 registers take their reset values, and profile 0 holds the default code,
-active on both sides. From the first cycle in which ``STATUS.READY`` could be
+active on both sides (except in the layout configuration, described below). From the first cycle in which ``STATUS.READY`` could be
 read, an APB access completes normally, ``s_axis_llr`` accepts and discards
 input (the receive side is off) and ``s_axis_txp`` holds ``tready`` low until
 the transmit side is enabled.
+
+Layout configuration
+--------------------
+
+The layout configuration (``CZF_LAYOUT`` defined) has two decoder cores and
+``Z_MAX`` 64, and behaves as described above with these exceptions. Its cores
+cannot decode the default code (Z = 256), so the block comes out of reset with
+no active profile:
+
+* The loader still writes the default code into profile 0, so its header and
+  entries read back as in the full-size configuration, but ``P_STATUS`` of
+  profile 0 reads ``BAD_Z``, the code that validation would give. No switch
+  runs after reset and no interrupt cause is set.
+* ``STATUS.TX_NO_PROFILE`` and ``RX_NO_PROFILE`` are high until that side has
+  completed its first switch. Meanwhile ``TX_ACTIVE``, ``RX_ACTIVE``,
+  ``TX_SELECT`` and ``RX_SELECT`` read 0, so ``STATUS`` reads ``0x00060098``
+  after reset.
+* Profile 0 is not in use and can be written and committed like profiles 1
+  to 3.
+* A ``CTRL`` write that sets the enable bit of a side without a profile is
+  refused, unless a switch is pending on that side. ``FRAMER_CFG`` checks
+  ``AW_LEN`` only against the profiles of sides that have one.
+
+To start traffic, you write a profile with Z from 16 to 64 into any slot,
+commit it and wait until its ``P_STATUS`` reads ``VALID``. You then select it
+with ``TX_SELECT`` and ``RX_SELECT``, wait until both switch-pending bits of
+``STATUS`` are clear and set the enable bits in ``CTRL``. Each of these first
+switches sets its switch-done cause like any other.
+
+In the full-size configuration the default code is active on both sides
+before ``STATUS.READY`` rises, so ``TX_NO_PROFILE`` and ``RX_NO_PROFILE``
+always read 0.

@@ -60,6 +60,11 @@ module czf_profile
 
   localparam prof_hdr_t DEFAULT_HEADER = default_header();
 
+  // A build whose cores are smaller than the default code keeps the code in
+  // profile 0 with the status validation would give, and starts with no profile
+  localparam logic DEFAULT_FITS = (czf_default_code_pkg::DEFAULT_Z <= CFG.Z_MAX);
+  localparam czf_pstat_e DEFAULT_STATUS = DEFAULT_FITS ? PSTAT_VALID : PSTAT_BAD_Z;
+
   prof_hdr_t [PROFILES-1:0] headers;
   czf_pstat_e [PROFILES-1:0] status;
   logic [PROFILES-1:0][P_K_W-1:0] k_bits;
@@ -75,6 +80,8 @@ module czf_profile
   // Track the switch state
   logic [PROFILE_W-1:0] tx_active;
   logic [PROFILE_W-1:0] rx_active;
+  logic tx_loaded;
+  logic rx_loaded;
   logic tx_pending_valid;
   logic rx_pending_valid;
   logic [PROFILE_W-1:0] tx_pending;
@@ -168,7 +175,7 @@ module czf_profile
   logic window_write;
   logic commit;
 
-  assign in_use = (tx_active == profile) || (rx_active == profile) ||
+  assign in_use = (tx_loaded && (tx_active == profile)) || (rx_loaded && (rx_active == profile)) ||
       (tx_pending_valid && (tx_pending == profile)) ||
       (rx_pending_valid && (rx_pending == profile));
 
@@ -326,7 +333,7 @@ module czf_profile
     end else begin
       if (load_state == L_WRITE && (32'(load_count) == czf_default_code_pkg::DEFAULT_ENTRIES - 1))
       begin
-        status[0] <= PSTAT_VALID;
+        status[0] <= DEFAULT_STATUS;
       end
       if (window_write) status[profile] <= hit_commit ? PSTAT_BUSY : PSTAT_UNCOMMITTED;
       if (validator_done) status[validator_profile] <= validator_result;
@@ -354,7 +361,8 @@ module czf_profile
       .sched_t(sched_t),
       .status_t(status_t),
       .prof_hdr_t(prof_hdr_t),
-      .prof_entry_t(prof_entry_t)
+      .prof_entry_t(prof_entry_t),
+      .RESET_LOAD(DEFAULT_FITS)
   ) u_switch (
       .clk(clk),
       .rst_n(rst_n),
@@ -372,6 +380,8 @@ module czf_profile
       .read_data(ram_read_data[switch_data_profile]),
       .tx_active(tx_active),
       .rx_active(rx_active),
+      .tx_loaded(tx_loaded),
+      .rx_loaded(rx_loaded),
       .tx_pending_valid(tx_pending_valid),
       .rx_pending_valid(rx_pending_valid),
       .tx_pending(tx_pending),
@@ -444,6 +454,8 @@ module czf_profile
     prof_state.rx_switch_done = rx_switch_done;
     prof_state.tx_pending_valid = tx_pending_valid;
     prof_state.rx_pending_valid = rx_pending_valid;
+    prof_state.tx_loaded = tx_loaded;
+    prof_state.rx_loaded = rx_loaded;
     prof_state.tx_active = tx_active;
     prof_state.rx_active = rx_active;
     prof_state.tx_pending = tx_pending;
@@ -463,7 +475,8 @@ module czf_profile
   // Check profiles in use are never written or validated
   assert property (@(posedge clk) disable iff (!rst_n) window_write |-> !in_use);
   assert property (@(posedge clk) disable iff (!rst_n)
-      validator_active |-> (tx_active != validator_profile) && (rx_active != validator_profile) &&
+      validator_active |-> !(tx_loaded && (tx_active == validator_profile)) &&
+      !(rx_loaded && (rx_active == validator_profile)) &&
       !(tx_pending_valid && (tx_pending == validator_profile)) &&
       !(rx_pending_valid && (rx_pending == validator_profile)))
   else $error("czf_profile: profile %0d validated while in use", validator_profile);

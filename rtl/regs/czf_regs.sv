@@ -104,27 +104,47 @@ module czf_regs
   end
 
   // Compare an alignment length with k of a side's active and pending profiles
-  function automatic logic fits(input logic [AW_LEN_W-1:0] length, input logic [P_K_W-1:0] active_k,
-                                input logic pending_valid, input logic [P_K_W-1:0] pending_k);
-    return (P_K_W'(length) < active_k) && (!pending_valid || (P_K_W'(length) < pending_k));
+  function automatic logic fits(input logic [AW_LEN_W-1:0] length, input logic loaded,
+                                input logic [P_K_W-1:0] active_k, input logic pending_valid,
+                                input logic [P_K_W-1:0] pending_k);
+    return (!loaded || (P_K_W'(length) < active_k)) &&
+        (!pending_valid || (P_K_W'(length) < pending_k));
   endfunction
 
   logic new_fits_tx;
   logic new_fits_rx;
   logic enable_fits_tx;
   logic enable_fits_rx;
+  logic has_profile_tx;
+  logic has_profile_rx;
 
   assign new_fits_tx = fits(
-      pwdata[7:0], prof_state.tx_active_k, prof_state.tx_pending_valid, prof_state.tx_pending_k
+      pwdata[7:0],
+      prof_state.tx_loaded,
+      prof_state.tx_active_k,
+      prof_state.tx_pending_valid,
+      prof_state.tx_pending_k
   );
   assign new_fits_rx = fits(
-      pwdata[7:0], prof_state.rx_active_k, prof_state.rx_pending_valid, prof_state.rx_pending_k
+      pwdata[7:0],
+      prof_state.rx_loaded,
+      prof_state.rx_active_k,
+      prof_state.rx_pending_valid,
+      prof_state.rx_pending_k
   );
   assign enable_fits_tx = fits(
-      ctrl.aw_len, prof_state.tx_active_k, prof_state.tx_pending_valid, prof_state.tx_pending_k
+      ctrl.aw_len,
+      prof_state.tx_loaded,
+      prof_state.tx_active_k,
+      prof_state.tx_pending_valid,
+      prof_state.tx_pending_k
   );
   assign enable_fits_rx = fits(
-      ctrl.aw_len, prof_state.rx_active_k, prof_state.rx_pending_valid, prof_state.rx_pending_k
+      ctrl.aw_len,
+      prof_state.rx_loaded,
+      prof_state.rx_active_k,
+      prof_state.rx_pending_valid,
+      prof_state.rx_pending_k
   );
 
   // Framer settings change only with both sides stopped. A side whose enable is
@@ -148,7 +168,10 @@ module czf_regs
   assign framer_cfg_ok = sides_idle && (new_aw_len >= AW_LEN_W'(AW_MIN)) &&
       (32'(new_aw_len) <= AW_LEN_MAX) && (new_presync != '0) && (new_loss != '0) &&
       new_fits_tx && new_fits_rx;
-  assign ctrl_ok = !(pwdata[0] && !enable_fits_tx) && !(pwdata[1] && !enable_fits_rx);
+  assign has_profile_tx = prof_state.tx_loaded || prof_state.tx_pending_valid;
+  assign has_profile_rx = prof_state.rx_loaded || prof_state.rx_pending_valid;
+  assign ctrl_ok = !(pwdata[0] && !(enable_fits_tx && has_profile_tx)) &&
+      !(pwdata[1] && !(enable_fits_rx && has_profile_rx));
 
   // Decide the access outcome
   logic mapped;
@@ -281,6 +304,8 @@ module czf_regs
     status_word[13:12] = prof_state.rx_active;
     status_word[15:14] = prof_state.rx_pending_valid ? prof_state.rx_pending : '0;
     status_word[16] = prof_state.validator_busy;
+    status_word[17] = !prof_state.tx_loaded;
+    status_word[18] = !prof_state.rx_loaded;
   end
 
   assign tx_select = prof_state.tx_pending_valid ? prof_state.tx_pending : prof_state.tx_active;
@@ -326,6 +351,12 @@ module czf_regs
 
   // Check nothing completes before the default profile is loaded
   assert property (@(posedge clk) disable iff (!rst_n) !prof_state.ready |-> !pready);
+
+  // Check an enabled side has a profile or is loading one
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state.ready && ctrl.tx_enable |-> prof_state.tx_loaded || prof_state.tx_pending_valid);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state.ready && ctrl.rx_enable |-> prof_state.rx_loaded || prof_state.rx_pending_valid);
 
   // Check framer settings stay legal
   assert property (@(posedge clk) disable iff (!rst_n)

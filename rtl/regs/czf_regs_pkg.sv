@@ -75,6 +75,8 @@ package czf_regs_pkg;
     logic rx_switch_done;
     logic tx_pending_valid;
     logic rx_pending_valid;
+    logic tx_loaded;
+    logic rx_loaded;
     logic [PROFILE_W-1:0] tx_active;
     logic [PROFILE_W-1:0] rx_active;
     logic [PROFILE_W-1:0] tx_pending;

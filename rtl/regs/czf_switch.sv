@@ -9,7 +9,8 @@ module czf_switch
     parameter type sched_t = czf_sched_entry_t,
     parameter type status_t = czf_core_status_t,
     parameter type prof_hdr_t = czf_prof_hdr_t,
-    parameter type prof_entry_t = czf_prof_entry_t
+    parameter type prof_entry_t = czf_prof_entry_t,
+    parameter logic RESET_LOAD = 1'b1
 ) (
     input logic clk,
     input logic rst_n,
@@ -34,6 +35,8 @@ module czf_switch
     // Side state
     output logic [PROFILE_W-1:0] tx_active,
     output logic [PROFILE_W-1:0] rx_active,
+    output logic                 tx_loaded,
+    output logic                 rx_loaded,
     output logic                 tx_pending_valid,
     output logic                 rx_pending_valid,
     output logic [PROFILE_W-1:0] tx_pending,
@@ -77,6 +80,7 @@ module czf_switch
   logic [SIDES-1:0] pending_valid;
   logic [SIDES-1:0][PROFILE_W-1:0] pending;
   logic [SIDES-1:0][PROFILE_W-1:0] active;
+  logic [SIDES-1:0] loaded;
   logic [SIDES-1:0] drained;
   logic [SIDES-1:0] drained_q;
   logic [SIDES-1:0] request;
@@ -118,7 +122,7 @@ module czf_switch
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       side_state <= {S_IDLE, S_IDLE};
-      pending_valid <= '1;
+      pending_valid <= {SIDES{RESET_LOAD}};
       pending <= '0;
       drained_q <= '0;
     end else begin
@@ -154,6 +158,8 @@ module czf_switch
   assign rx_pending = pending[SIDE_RX];
   assign tx_active = active[SIDE_TX];
   assign rx_active = active[SIDE_RX];
+  assign tx_loaded = loaded[SIDE_TX];
+  assign rx_loaded = loaded[SIDE_RX];
 
   // Pick the next broadcast. At reset both sides take the default code
   // together, and later a transmit side waiting for the same profile joins
@@ -290,6 +296,7 @@ module czf_switch
       tx_hdr <= '0;
       rx_hdr <= '0;
       active <= '0;
+      loaded <= '0;
     end else begin
       tx_sched_valid <= tag_valid && bcast_sides[SIDE_TX];
       rx_sched_valid <= tag_valid && bcast_sides[SIDE_RX];
@@ -305,10 +312,12 @@ module czf_switch
         if (bcast_sides[SIDE_TX]) begin
           tx_hdr <= code_header(bcast_hdr);
           active[SIDE_TX] <= bcast_profile;
+          loaded[SIDE_TX] <= 1'b1;
         end
         if (bcast_sides[SIDE_RX]) begin
           rx_hdr <= code_header(bcast_hdr);
           active[SIDE_RX] <= bcast_profile;
+          loaded[SIDE_RX] <= 1'b1;
         end
       end
     end
