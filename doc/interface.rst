@@ -341,10 +341,11 @@ order.
 
 A profile is valid only after it has been committed and has passed validation.
 The validator reads the header and the entries of base rows ``0`` to ``mb-1``,
-entries ``0`` to ``weight-1``, and finishes within 600 cycles of the commit
-when no entry of that profile is read over APB meanwhile. Each such read delays
-it by one cycle. If
-a profile has several faults, its status is the lowest code among them.
+entries ``0`` to ``weight-1``, one entry per cycle, and finishes within 600
+cycles of the commit whatever else happens on APB. To keep that bound, an entry
+of a profile cannot be read during its validation (see Rules where requests
+meet). If a profile has several faults, its status is the lowest code among
+them.
 
 .. list-table::
    :header-rows: 1
@@ -630,6 +631,9 @@ Rules where requests meet
      - Refused with ``pslverr``
    * - Write to a profile window during its validation
      - Refused with ``pslverr``
+   * - Read of ``P_ENTRY`` of a profile during its validation
+     - Refused with ``pslverr`` and no wait state, reads zero. The other
+       registers of the window can be read.
    * - Accepted write to a profile window (``P_COMMIT`` excepted)
      - Status becomes ``UNCOMMITTED``, so the profile must be committed again
    * - ``P_COMMIT`` of a profile that is active or pending, or while the

@@ -179,8 +179,15 @@ module czf_profile
       (tx_pending_valid && (tx_pending == profile)) ||
       (rx_pending_valid && (rx_pending == profile));
 
+  // Entry reads of the profile under validation are refused, so that the
+  // validator owns its table port and finishes in a fixed time
+  logic entry_read_refused;
+
+  assign entry_read_refused = hit_entry && (status[profile] == PSTAT_BUSY);
+
   always_comb begin
     window_error = !mapped;
+    if (!prof_req.write && entry_read_refused) window_error = 1'b1;
     if (prof_req.write) begin
       if (hit_status || in_use || (status[profile] == PSTAT_BUSY)) window_error = 1'b1;
       if (hit_commit && validator_busy) window_error = 1'b1;
@@ -194,7 +201,8 @@ module czf_profile
   logic entry_read_issued;
   logic entry_read_issue;
 
-  assign entry_read_issue = window && !prof_req.write && hit_entry && !entry_read_issued;
+  assign entry_read_issue = window && !prof_req.write && hit_entry && !entry_read_refused &&
+      !entry_read_issued;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) entry_read_issued <= 1'b0;
@@ -305,7 +313,7 @@ module czf_profile
   end
 
   assign validator_busy = validator_start || validator_active;
-  assign validator_read_ready = !(entry_read_issue && (profile == validator_profile));
+  assign validator_read_ready = 1'b1;
 
   czf_validator #(
       .CFG(CFG),
@@ -402,8 +410,9 @@ module czf_profile
       .core_status(core_status)
   );
 
-  // Share each table port. APB reads go first and stall the other reader
-  // for a cycle. The broadcast and the validator never use the same table.
+  // Share each table port. APB reads go first and stall the broadcast for a
+  // cycle. The validator and the broadcast never use the same table, and APB
+  // never reads the table under validation.
   always_comb begin
     for (int index = 0; index < int'(PROFILES); index++) begin
       ram_write[index] = window_write && hit_entry && (profile == PROFILE_W'(index));
@@ -480,6 +489,11 @@ module czf_profile
       !(tx_pending_valid && (tx_pending == validator_profile)) &&
       !(rx_pending_valid && (rx_pending == validator_profile)))
   else $error("czf_profile: profile %0d validated while in use", validator_profile);
+
+  // Check no APB read lands on the table under validation
+  assert property (@(posedge clk) disable iff (!rst_n)
+      validator_busy && entry_read_issue |-> (profile != validator_profile))
+  else $error("czf_profile: entry read of profile %0d during its validation", profile);
 
   // Check the broadcast and the validator never share a table
   assert property (@(posedge clk) disable iff (!rst_n)
