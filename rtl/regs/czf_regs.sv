@@ -358,6 +358,13 @@ module czf_regs
   assert property (@(posedge clk) disable iff (!rst_n)
       prof_state.ready && ctrl.rx_enable |-> prof_state.rx_loaded || prof_state.rx_pending_valid);
 
+  // Check the alignment word stays shorter than k of every profile a running side uses. The
+  // select and FRAMER_CFG rules keep this, so the CTRL refusal for the length is only a guard.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state.ready && ctrl.tx_enable |-> enable_fits_tx);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      prof_state.ready && ctrl.rx_enable |-> enable_fits_rx);
+
   // Check framer settings stay legal
   assert property (@(posedge clk) disable iff (!rst_n)
       (ctrl.aw_len >= AW_LEN_W'(AW_MIN)) && (32'(ctrl.aw_len) <= AW_LEN_MAX) &&
