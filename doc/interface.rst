@@ -678,10 +678,11 @@ cycles), no stream port accepts or offers a transfer (``tready`` and ``tvalid``
 low) and APB transfers do not complete. Every codeword in flight is lost, every
 counter is zero, both sides are disabled, the framer settings and interrupt
 registers take their reset values, and profile 0 holds the default code,
-active on both sides (except in the layout configuration, described below). From the first cycle in which ``STATUS.READY`` could be
-read, an APB access completes normally, ``s_axis_llr`` accepts and discards
-input (the receive side is off) and ``s_axis_txp`` holds ``tready`` low until
-the transmit side is enabled.
+active on both sides (except in the layout configuration, described below).
+From the first cycle in which ``STATUS.READY`` could be read, an APB access
+completes normally, ``s_axis_llr`` accepts and discards input (the receive side
+is off) and ``s_axis_txp`` holds ``tready`` low until the transmit side is
+enabled.
 
 Layout configuration
 --------------------
@@ -695,8 +696,9 @@ no active profile:
   entries read back as in the full-size configuration, but ``P_STATUS`` of
   profile 0 reads ``BAD_Z``, the code that validation would give. No switch
   runs after reset and no interrupt cause is set.
-* ``STATUS.TX_NO_PROFILE`` and ``RX_NO_PROFILE`` are high until that side has
-  completed its first switch. Meanwhile ``TX_ACTIVE``, ``RX_ACTIVE``,
+* ``STATUS.TX_NO_PROFILE`` and ``RX_NO_PROFILE`` are high until the first
+  profile starts to load on that side, when ``TX_ACTIVE`` or ``RX_ACTIVE``
+  changes. Before that ``TX_ACTIVE``, ``RX_ACTIVE``,
   ``TX_SELECT`` and ``RX_SELECT`` read 0, so ``STATUS`` reads ``0x00060098``
   after reset.
 * Profile 0 is not in use and can be written and committed like profiles 1
