@@ -153,6 +153,17 @@ Bits encode(const Profile& p, const Bits& info) {
   return codeword;
 }
 
+bool late_corrected(const Profile& profile, const Llrs& llr) {
+  DecodeResult full = decode(profile, llr);
+  if (full.iterations != profile.iter_limit || full.stop_position >= 0 || full.uncorrectable) return false;
+  if (profile.iter_limit < 2) return true;
+
+  // Rerun with one iteration fewer to find where the checks first held
+  Profile shorter = profile;
+  shorter.iter_limit = profile.iter_limit - 1;
+  return decode(shorter, llr).uncorrectable;
+}
+
 bool syndrome_ok(const Profile& p, const Bits& codeword) {
   if (static_cast<int>(codeword.size()) != p.n()) throw std::invalid_argument("syndrome_ok: codeword is not n bits");
   int z = p.z;

@@ -139,4 +139,19 @@ std::vector<Llrs> accuracy_channel_codewords(int count, double ebn0_db, uint64_t
   return llrs;
 }
 
+Llrs named_channel_codeword(const std::string& name, double ebn0_db, const FramerSettings* framer) {
+  Profile profile = default_profile();
+  Channel channel = accuracy_channel(ebn0_db);
+  Rng rng(seed_of(name));
+  Bits bits(profile.k());
+  for (auto& bit : bits) bit = static_cast<uint8_t>(rng.bit());
+  int aw_len = framer ? framer->aw_len : 0;
+  for (int i = 0; i < aw_len; i++) bits[i] = framer->aw[i];
+  Llrs llr = quantize(awgn_llr(encode(profile, bits), channel, rng), channel.llr_scale);
+
+  // Pin the alignment positions as the receive framer does
+  for (int i = 0; i < aw_len; i++) llr[i] = framer->aw[i] ? -15 : 15;
+  return llr;
+}
+
 }  // namespace czf

@@ -73,6 +73,10 @@ struct DecodeResult {
 };
 DecodeResult decode(const Profile& profile, const Llrs& llr);
 
+// Decoded at the iteration limit with no early stop, so at least one layer flag was clear there, and every check
+// holds at the limit although one iteration fewer would have left the codeword uncorrectable
+bool late_corrected(const Profile& profile, const Llrs& llr);
+
 // Framer settings
 struct FramerSettings {
   std::array<uint8_t, 128> aw{};  // alignment word bits
@@ -176,6 +180,10 @@ Channel accuracy_channel(double ebn0_db);
 // Encoded random default codewords through the accuracy channel, LLRs in -16..15
 std::vector<Llrs> accuracy_channel_codewords(int count, double ebn0_db, uint64_t seed,
                                              std::vector<Bits>* info);
+
+// One default codeword through the accuracy channel from a named seed. With framer settings the first aw_len
+// information bits carry the alignment word and their LLRs are pinned as the receive framer pins them.
+Llrs named_channel_codeword(const std::string& name, double ebn0_db, const FramerSettings* framer);
 
 }  // namespace czf
 

@@ -30,3 +30,14 @@ test-model: $(MODEL_BUILD)/model_selftest
 
 accuracy: $(MODEL_BUILD)/accuracy
 	$(MODEL_BUILD)/accuracy --doc doc/accuracy.rst
+
+# Late-corrected default codewords for the top-level rate targets
+LATE_CASES := dv/tests/cases/late_corrected_default.txt
+LATE_EBN0 ?= 3.0
+
+$(MODEL_BUILD)/late_cases: $(MODEL_DIR)/late_cases.cc $(MODEL_LIB)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) $< $(MODEL_LIB) -o $@
+
+.PHONY: late-cases
+late-cases: $(MODEL_BUILD)/late_cases
+	$(MODEL_BUILD)/late_cases --ebn0=$(LATE_EBN0) --out=$(LATE_CASES)
