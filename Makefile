@@ -58,7 +58,7 @@ code-check:
 code:
 	$(PYTHON) util/czf_peg.py --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
 
-test: code-check test-model test-core test-tx test-framer test-out test-top
+test: code-check test-model test-core test-tx test-framer test-out test-top-layout test-top
 	@echo "test: all suites passed"
 
 clean:

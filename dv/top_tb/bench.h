@@ -95,6 +95,17 @@ enum : uint32_t {
 constexpr int kLine = 256;
 constexpr double kClockNs = 1.875;
 
+// Configuration of the instance under test
+#ifdef CZF_LAYOUT
+constexpr bool kLayoutBuild = true;
+constexpr int kCores = 2;
+constexpr int kZMax = 64;
+#else
+constexpr bool kLayoutBuild = false;
+constexpr int kCores = 6;
+constexpr int kZMax = 256;
+#endif
+
 struct Failure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };

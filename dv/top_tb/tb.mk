@@ -6,7 +6,18 @@ TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 TOP_TB_ARGS := +verilator+rand+reset+2
 
-# TOP_CORES=1 builds the one-core wrapper for early end-to-end runs
+# Optimize the generated C++ less than Verilator's default to shorten the build.
+# The checks stay as in the unit testbenches (assertions on, X as random values).
+TOP_TB_OPT_FAST ?= -O1
+TOP_TB_OPT_SLOW ?= -O0
+TOP_TB_OUTPUT_GROUPS ?= 12
+TOP_TB_VERILATE = $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
+  --output-groups $(TOP_TB_OUTPUT_GROUPS) \
+  -MAKEFLAGS "OPT_FAST=$(TOP_TB_OPT_FAST) OPT_SLOW=$(TOP_TB_OPT_SLOW)" \
+  -CFLAGS "-std=c++17 -Wno-unused-parameter -I$(abspath $(TOP_TB_DIR)) -I$(abspath $(MODEL_DIR))"
+
+# Full-size top (six cores, Z_MAX 256). TOP_CORES=1 builds the one-core wrapper for early end-to-end runs.
 TOP_CORES ?= 6
 ifeq ($(TOP_CORES),1)
 TOP_TB_TOP := czf_top_one_core
@@ -19,16 +30,39 @@ TOP_TB_OUT := $(BUILD)/top_tb/full
 endif
 TOP_TB_BIN := $(TOP_TB_OUT)/Vtop
 
+# Layout top (two cores, Z_MAX 64), also used by the gate-level test and the top-level mutants
+TOP_TB_LAYOUT_OUT := $(BUILD)/top_tb/layout
+TOP_TB_LAYOUT_BIN := $(TOP_TB_LAYOUT_OUT)/Vtop
+
 $(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_WRAPPER) $(MODEL_LIB)
 	@mkdir -p $(TOP_TB_OUT)
-	$(VERILATOR_TB) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
+	@echo "top: building the full-size top in $(TOP_TB_OUT)"
+	@start=$$(date +%s); \
+	$(TOP_TB_VERILATE) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
 	  -f rtl/czf.f $(TOP_TB_WRAPPER) \
-	  -CFLAGS "-I$(abspath $(TOP_TB_DIR)) -I$(abspath $(MODEL_DIR))" \
-	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop
+	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_OUT)/build.log 2>&1 \
+	  || { tail -40 $(TOP_TB_OUT)/build.log; exit 1; }; \
+	echo "top: full-size build took $$(( $$(date +%s) - start )) s"
 
-.PHONY: test-top test-top-long
+$(TOP_TB_LAYOUT_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(MODEL_LIB)
+	@mkdir -p $(TOP_TB_LAYOUT_OUT)
+	@echo "top: building the layout top in $(TOP_TB_LAYOUT_OUT)"
+	@start=$$(date +%s); \
+	$(TOP_TB_VERILATE) +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop --top-module czf_top \
+	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f \
+	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
+	  || { tail -40 $(TOP_TB_LAYOUT_OUT)/build.log; exit 1; }; \
+	echo "top: layout build took $$(( $$(date +%s) - start )) s"
+
+.PHONY: test-top test-top-layout test-top-long test-top-layout-long
 test-top: $(TOP_TB_BIN)
 	$(TOP_TB_BIN) $(TOP_TB_ARGS)
 
+test-top-layout: $(TOP_TB_LAYOUT_BIN)
+	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS)
+
 test-top-long: $(TOP_TB_BIN)
 	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long
+
+test-top-layout-long: $(TOP_TB_LAYOUT_BIN)
+	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long

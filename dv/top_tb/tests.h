@@ -14,11 +14,15 @@ struct Options {
   bool long_run = false;
 };
 
+// Build a case runs on; an unmarked case is placed by its name in the runner
+enum class Build { kUnmarked, kFull, kLayout };
+
 struct TestCase {
   std::string name;
   void (*body)(Bench&, const Options&);
   bool in_ci;
   long watchdog;
+  Build build = Build::kUnmarked;
 };
 
 const std::vector<TestCase>& register_tests();

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cmath>
 #include <cstdio>
+#include <cstdlib>
 
 #include "Vtop.h"
 #include "tests.h"
@@ -103,6 +104,17 @@ void use_profile(Bench& b, int index, const czf::Profile& profile, bool tx, bool
   b.require(b.commit_profile(index) == czf::kValid, "profile " + std::to_string(index) + " not valid in the RTL");
   if (tx) b.select(true, index);
   if (rx) b.select(false, index);
+}
+
+// Small profile that the layout configuration can decode
+czf::Profile small_profile(Bench& b) { return make_profile(64, 4, 24, 2, b.data_rng); }
+
+// The default code, or a loaded small profile on both sides where the default cannot be decoded
+czf::Profile end_to_end_profile(Bench& b) {
+  if (!kLayoutBuild) return czf::default_profile();
+  czf::Profile profile = small_profile(b);
+  use_profile(b, 1, profile, true, true);
+  return profile;
 }
 
 void target(Bench& b, const std::string& name, double measured, const char* unit, double limit, bool at_least) {
@@ -206,6 +218,13 @@ void e2e_awgn(Bench& b, const Options& options) {
            "awgn 3.6 dB");
 }
 
+void e2e_layout(Bench& b, const Options& options) {
+  b.reset_and_wait_ready();
+  czf::Profile profile = small_profile(b);
+  use_profile(b, 1, profile, true, true);
+  loopback(b, profile, czf::default_framer_settings(), awgn(3.8), options.long_run ? 24 : 8, true, "Z 64 awgn 3.8 dB");
+}
+
 // Throughput and latency at 8 iterations
 
 struct RateRun {
@@ -237,28 +256,121 @@ RateRun nonconverging(Bench& b, bool paced, int superframes, const std::string& 
   return run;
 }
 
-void target_throughput(Bench& b, const Options&) {
-  b.reset_and_wait_ready();
-  RateRun run = nonconverging(b, false, 11, "full-rate input");
-  b.require(b.pay.packets.size() >= 64, "fewer than 64 codewords delivered");
+// Payload rate from the first to the 64th packet
+double throughput_gbps(Bench& b, const RateRun& run) {
+  b.require(b.pay.packets.size() >= 64 && run.want.packets.size() >= 64, "fewer than 64 codewords delivered");
   long bits = 0;
   for (size_t i = 1; i < 64; ++i) bits += static_cast<long>(run.want.packets[i].bits.size()) -
                                           (kLine - run.want.packets[i].last_bits);
   long cycles = b.pay.packets[63].last_cycle - b.pay.packets[0].last_cycle;
-  double gbps = static_cast<double>(bits) / (static_cast<double>(cycles) * kClockNs);
-  target(b, "throughput", gbps, "Gb/s", 100.0, true);
-  if (run.latency.size() >= 64) {
-    long worst = *std::max_element(run.latency.begin(), run.latency.begin() + 64);
-    std::printf("  latency at the full input rate: worst %ld cycles over the first 64 codewords\n", worst);
-  }
+  return static_cast<double>(bits) / (static_cast<double>(cycles) * kClockNs);
+}
+
+long worst_latency(Bench& b, const RateRun& run) {
+  b.require(run.latency.size() >= 64, "latency measured on fewer than 64 codewords");
+  return *std::max_element(run.latency.begin(), run.latency.begin() + 64);
+}
+
+void target_throughput(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  RateRun run = nonconverging(b, false, 11, "full-rate input");
+  target(b, "throughput", throughput_gbps(b, run), "Gb/s", 100.0, true);
+  if (run.latency.size() >= 64)
+    std::printf("  latency at the full input rate: worst %ld cycles over the first 64 codewords\n",
+                worst_latency(b, run));
 }
 
 void target_latency(Bench& b, const Options&) {
   b.reset_and_wait_ready();
   RateRun run = nonconverging(b, true, 11, "125 Gb/s input");
-  b.require(run.latency.size() >= 64, "latency measured on fewer than 64 codewords");
-  long worst = *std::max_element(run.latency.begin(), run.latency.begin() + 64);
-  target(b, "latency", static_cast<double>(worst), "cycles", 320, false);
+  target(b, "latency", static_cast<double>(worst_latency(b, run)), "cycles", 320, false);
+}
+
+// Default codewords corrected in their last iteration with a layer flag still clear
+
+RateRun late_corrected(Bench& b, bool paced, const std::string& label) {
+  czf::Profile profile = czf::default_profile();
+  czf::FramerSettings framer = czf::default_framer_settings();
+
+  // Read the seeds chosen by the model search
+  const char* path = "dv/tests/cases/late_corrected_default.txt";
+  FILE* file = std::fopen(path, "r");
+  b.require(file != nullptr, std::string("cannot open ") + path);
+  double ebn0_db = 0;
+  std::vector<std::string> first;
+  std::vector<std::string> other;
+  char line[256];
+  while (std::fgets(line, sizeof line, file)) {
+    char kind[32];
+    char value[200];
+    if (line[0] == '#' || std::sscanf(line, "%31s %199s", kind, value) != 2) continue;
+    std::string key = kind;
+    if (key == "ebn0_db") ebn0_db = std::atof(value);
+    else if (key == "first") first.push_back(value);
+    else if (key == "other") other.push_back(value);
+    else b.require(false, std::string(path) + ": unknown line " + line);
+  }
+  std::fclose(file);
+  b.require(ebn0_db > 0 && first.size() >= 9 && other.size() >= 63, std::string(path) + ": too few seeds");
+
+  // Regenerate each codeword and have the model confirm it
+  std::vector<Llrs> firsts;
+  std::vector<Llrs> others;
+  for (const std::string& name : first) firsts.push_back(czf::named_channel_codeword(name, ebn0_db, &framer));
+  for (const std::string& name : other) others.push_back(czf::named_channel_codeword(name, ebn0_db, nullptr));
+  for (size_t i = 0; i < 9; ++i) b.require(czf::late_corrected(profile, firsts[i]), first[i] + " is not late-corrected");
+  for (size_t i = 0; i < 63; ++i) b.require(czf::late_corrected(profile, others[i]), other[i] + " is not late-corrected");
+
+  // Two lead superframes for lock, then nine of late codewords, the first eight measured
+  const int n = profile.n();
+  const int superframes = 11;
+  long offset = end_offset(8L * n * superframes, framer.aw_len, b.rng);
+  Llrs all = random_llrs(offset, 9, b.data_rng);
+  for (int s = 0; s <= superframes; ++s) {
+    int delivered = (s + 7) % 9;
+    const Llrs& head = firsts[static_cast<size_t>(delivered)];
+    all.insert(all.end(), head.begin(), head.end());
+    for (int c = 1; c < 8; ++c) {
+      const Llrs& cw = others[static_cast<size_t>(delivered * 7 + c - 1)];
+      all.insert(all.end(), cw.begin(), cw.end());
+    }
+  }
+  all.resize(static_cast<size_t>((offset + 8L * n * superframes + kLine - 1) / kLine * kLine));
+  Stream stream;
+  stream.offset = offset;
+  stream.beats = to_beats(all, b.data_rng);
+  stream.superframe_bits = 8L * n;
+  if (paced) {
+    b.llr.pace_period = 44;
+    b.llr.pace_active = 40;
+  }
+
+  RateRun run;
+  run.want = receive(b, profile, framer, stream, label);
+  b.require(run.want.packets.size() >= 64, label + ": model delivered only " +
+                                               std::to_string(run.want.packets.size()) + " codewords");
+  for (size_t i = 0; i < 64; ++i)
+    b.check(run.want.packets[i].iterations == profile.iter_limit && !run.want.packets[i].uncorrectable,
+            label + ": delivered codeword " + std::to_string(i) + " is not the late codeword placed there");
+  size_t count = std::min(run.want.packets.size(), b.pay.packets.size());
+  for (size_t i = 0; i < count; ++i) {
+    long bit = run.want.packets[i].last_llr_bit;
+    if (bit < 0 || bit / kLine >= static_cast<long>(b.llr.cycles.size())) continue;
+    run.latency.push_back(b.pay.packets[i].last_cycle - b.llr.cycles[bit / kLine]);
+  }
+  return run;
+}
+
+void target_throughput_late(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  RateRun run = late_corrected(b, false, "late-corrected, full-rate input");
+  target(b, "throughput_late", throughput_gbps(b, run), "Gb/s", 100.0, true);
+}
+
+void target_latency_late(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  RateRun run = late_corrected(b, true, "late-corrected, 125 Gb/s input");
+  target(b, "latency_late", static_cast<double>(worst_latency(b, run)), "cycles", 320, false);
 }
 
 // Bit-exact run on the accuracy channel
@@ -494,15 +606,12 @@ czf::Profile rate_profile(Bench& b, int z) {
   return make_profile(z, 4, nb, 2, b.data_rng);
 }
 
-void tx_rate(Bench& b, int z) {
-  b.reset_and_wait_ready();
-  czf::Profile profile = rate_profile(b, z);
-  if (z != 256) use_profile(b, 1, profile, true, false);
+void tx_rate(Bench& b, const czf::Profile& profile, long line_beats, const std::string& label) {
+  if (profile.z != 256) use_profile(b, 1, profile, true, false);
   czf::FramerSettings framer = czf::default_framer_settings();
   b.clear_records();
   b.write(kRegCtrl, 1);
   b.txp.on = true;
-  long line_beats = 3L * 8 * profile.n() / kLine + 8;
   b.require(b.wait_for([&] { return static_cast<long>(b.txc.cycles.size()) >= line_beats; }, 20L * line_beats + 2000),
             "line stopped after " + std::to_string(b.txc.cycles.size()) + " beats");
 
@@ -510,17 +619,31 @@ void tx_rate(Bench& b, int z) {
   long first = b.txc.cycles.front();
   long span = b.txc.cycles.back() - first + 1;
   double busy = static_cast<double>(b.txc.cycles.size()) / static_cast<double>(span);
-  target(b, "tx_line_busy_z" + std::to_string(z), busy, "of cycles", 1.0, true);
+  target(b, "tx_line_busy_" + label, busy, "of cycles", 1.0, true);
   b.txp.on = false;
   b.run(4);
-  check_tx_line(b, {&profile}, framer, b.txp.taken, 0, b.txc.line, b.txc.marks, 0,
-                static_cast<long>(b.txc.line.size()), "Z " + std::to_string(z));
+  TxCheck check = check_tx_line(b, {&profile}, framer, b.txp.taken, 0, b.txc.line, b.txc.marks, 0,
+                                static_cast<long>(b.txc.line.size()), label);
+  std::printf("  %d superframes checked against the model\n", check.superframes);
+}
+
+void tx_rate(Bench& b, int z) {
+  b.reset_and_wait_ready();
+  czf::Profile profile = rate_profile(b, z);
+  tx_rate(b, profile, 3L * 8 * profile.n() / kLine + 8, "z" + std::to_string(z));
 }
 
 void tx_rate_z17(Bench& b, const Options&) { tx_rate(b, 17); }
 void tx_rate_z64(Bench& b, const Options&) { tx_rate(b, 64); }
 void tx_rate_z100(Bench& b, const Options&) { tx_rate(b, 100); }
 void tx_rate_z256(Bench& b, const Options&) { tx_rate(b, 256); }
+
+// Codeword shorter than a line beat, longer than half of one
+void tx_rate_z17_n136(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  czf::Profile profile = make_profile(17, 4, 8, 2, b.data_rng);
+  tx_rate(b, profile, 32L * 8 * profile.n() / kLine, "z17_n136");
+}
 
 void rx_rate(Bench& b, int z) {
   b.reset_and_wait_ready();
@@ -1001,12 +1124,12 @@ void rx_enable_toggle(Bench& b, const Options&) {
 
 void reset_mid_traffic(Bench& b, const Options&) {
   b.reset_and_wait_ready();
-  czf::Profile profile = czf::default_profile();
+  czf::Profile profile = end_to_end_profile(b);
   czf::FramerSettings framer = czf::default_framer_settings();
   backpressure(b, true);
   b.loop.on = true;
   b.loop.params = awgn(3.6);
-  b.loop.rate = 0.8;
+  b.loop.rate = static_cast<double>(profile.k()) / profile.n();
   b.write(kRegCtrl, 3);
   b.txp.on = true;
   b.llr.on = true;
@@ -1030,7 +1153,8 @@ void reset_mid_traffic(Bench& b, const Options&) {
   b.run(3000);
   b.check(b.pay.packets.empty() && b.txc.line.empty(), "output after reset without input");
 
-  // Traffic again from scratch
+  // Traffic again from scratch, with the profile loaded again where reset cleared it
+  if (kLayoutBuild) use_profile(b, 1, profile, true, true);
   loopback(b, profile, framer, noiseless(), 4, true, "after reset");
 }
 
@@ -1066,7 +1190,8 @@ void first_cycle_access(Bench& b, const Options&) {
 
   // Normal traffic afterwards
   b.stop_streams();
-  loopback(b, czf::default_profile(), czf::default_framer_settings(), noiseless(), 4, false, "after first accesses");
+  czf::Profile profile = end_to_end_profile(b);
+  loopback(b, profile, czf::default_framer_settings(), noiseless(), 4, false, "after first accesses");
 }
 
 // Bench constructions against the model alone, no RTL involved
@@ -1131,24 +1256,28 @@ void bench_self_check(Bench& b, const Options&) {
 
 const std::vector<TestCase>& traffic_tests() {
   static const std::vector<TestCase> tests = {
-      {"bench_self_check", bench_self_check, true, 1000},
+      {"bench_self_check", bench_self_check, true, 1000, Build::kLayout},
       {"e2e_default_noiseless", e2e_noiseless, true, 60000},
       {"e2e_default_awgn", e2e_awgn, true, 60000},
+      {"e2e_layout_z64", e2e_layout, true, 80000, Build::kLayout},
       {"target_throughput", target_throughput, true, 60000},
       {"target_latency", target_latency, true, 60000},
+      {"target_throughput_late", target_throughput_late, true, 60000},
+      {"target_latency_late", target_latency_late, true, 60000},
       {"target_accuracy_bit_exact", accuracy_bit_exact, true, 80000},
       {"target_lock_sign_errors", lock_sign_errors, true, 60000},
       {"target_no_false_loss_long", lock_long, false, 60000000},
-      {"corner_aw_offsets_32", aw_offsets_32, true, 100000},
-      {"corner_aw_offsets_128", aw_offsets_128, true, 100000},
+      {"corner_aw_offsets_32", aw_offsets_32, true, 100000, Build::kLayout},
+      {"corner_aw_offsets_128", aw_offsets_128, true, 100000, Build::kLayout},
       {"corner_output_stalled", output_stalled, true, 60000},
-      {"corner_z17_shift16", z17_shift16, true, 60000},
-      {"corner_row_weight_32", row_weight_32, true, 60000},
+      {"corner_z17_shift16", z17_shift16, true, 60000, Build::kLayout},
+      {"corner_row_weight_32", row_weight_32, true, 60000, Build::kLayout},
       {"corner_zero_llrs", zero_llrs, true, 40000},
       {"rate_tx_z17", tx_rate_z17, true, 30000},
-      {"rate_tx_z64", tx_rate_z64, true, 30000},
+      {"rate_tx_z64", tx_rate_z64, true, 30000, Build::kLayout},
       {"rate_tx_z100", tx_rate_z100, true, 30000},
       {"rate_tx_z256", tx_rate_z256, true, 30000},
+      {"rate_tx_z17_n136", tx_rate_z17_n136, true, 30000, Build::kLayout},
       {"rate_rx_z64", rx_rate_z64, true, 60000},
       {"rate_rx_z128", rx_rate_z128, true, 60000},
       {"mon_stats_snapshot", stats_snapshot, true, 60000},
