@@ -444,12 +444,15 @@ void Bench::sample() {
   if (top_->m_axis_pay_tvalid) {
     if (top_->m_axis_pay_tready) {
       Packet& packet = pay.current;
+      // The uncorrectable bit counts on the last beat only, the other fields on every beat
+      uint64_t user = top_->m_axis_pay_tuser;
       if (packet.beats == 0) {
         packet.first_cycle = cycle;
-        packet.tuser = top_->m_axis_pay_tuser;
-      } else if (packet.tuser != top_->m_axis_pay_tuser) {
+        packet.tuser = user;
+      } else if ((packet.tuser & ~kUncorrectableBit) != (user & ~kUncorrectableBit)) {
         packet.user_constant = false;
       }
+      if (top_->m_axis_pay_tlast) packet.tuser = (packet.tuser & ~kUncorrectableBit) | (user & kUncorrectableBit);
       for (int w = 0; w < 8; ++w)
         for (int b = 0; b < 32; ++b) packet.bits.push_back(static_cast<uint8_t>((top_->m_axis_pay_tdata[w] >> b) & 1));
       ++packet.beats;

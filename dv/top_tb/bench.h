@@ -138,6 +138,7 @@ struct Expected {
   long last_llr_bit = -1;  // line bit position of the codeword's last LLR, when known
 };
 
+constexpr uint64_t kUncorrectableBit = 1u << 3;
 inline int tuser_cw_index(uint64_t u) { return u & 7; }
 inline bool tuser_uncorrectable(uint64_t u) { return (u >> 3) & 1; }
 inline int tuser_iterations(uint64_t u) { return (u >> 4) & 31; }
