@@ -8,14 +8,14 @@ TOP_TB_ARGS := +verilator+rand+reset+2
 
 # Optimize the generated C++ less than Verilator's default to shorten the build.
 # The checks stay as in the unit testbenches (assertions on, X as random values).
+# Verilator exits before the C++ compile, so its memory is free for the compilers.
 TOP_TB_OPT_FAST ?= -O1
 TOP_TB_OPT_SLOW ?= -O0
-TOP_TB_OUTPUT_GROUPS ?= 12
-TOP_TB_VERILATE = $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
+TOP_TB_VERILATE = $(VERILATOR) --cc --exe -j $(JOBS) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  --output-groups $(TOP_TB_OUTPUT_GROUPS) \
-  -MAKEFLAGS "OPT_FAST=$(TOP_TB_OPT_FAST) OPT_SLOW=$(TOP_TB_OPT_SLOW)" \
   -CFLAGS "-std=c++17 -Wno-unused-parameter -I$(abspath $(TOP_TB_DIR)) -I$(abspath $(MODEL_DIR))"
+TOP_TB_COMPILE = $(MAKE) --no-print-directory -j $(JOBS) -f Vtop.mk \
+  OPT_FAST=$(TOP_TB_OPT_FAST) OPT_SLOW=$(TOP_TB_OPT_SLOW) Vtop
 
 # Full-size top (six cores, Z_MAX 256). TOP_CORES=1 builds the one-core wrapper for early end-to-end runs.
 TOP_CORES ?= 6
@@ -41,6 +41,8 @@ $(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_WRAPPER) $(M
 	$(TOP_TB_VERILATE) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
 	  -f rtl/czf.f $(TOP_TB_WRAPPER) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_OUT)/build.log 2>&1 \
+	  && echo "top: full-size top verilated in $$(( $$(date +%s) - start )) s" \
+	  && $(TOP_TB_COMPILE) -C $(TOP_TB_OUT) >>$(TOP_TB_OUT)/build.log 2>&1 \
 	  || { tail -40 $(TOP_TB_OUT)/build.log; exit 1; }; \
 	echo "top: full-size build took $$(( $$(date +%s) - start )) s"
 
@@ -51,6 +53,8 @@ $(TOP_TB_LAYOUT_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(MODEL_LIB)
 	$(TOP_TB_VERILATE) +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop --top-module czf_top \
 	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
+	  && echo "top: layout top verilated in $$(( $$(date +%s) - start )) s" \
+	  && $(TOP_TB_COMPILE) -C $(TOP_TB_LAYOUT_OUT) >>$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
 	  || { tail -40 $(TOP_TB_LAYOUT_OUT)/build.log; exit 1; }; \
 	echo "top: layout build took $$(( $$(date +%s) - start )) s"
 
