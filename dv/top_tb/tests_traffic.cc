@@ -1145,7 +1145,9 @@ void reset_mid_traffic(Bench& b, const Options&) {
   b.wait_ready();
   b.check(b.read(kRegCtrl) == 0, "CTRL not cleared by reset");
   uint32_t status = b.read(kRegStatus);
-  b.check((status & ~0xCC00u) == (kStTxIdle | kStRxIdle | kStReady), "STATUS after reset: " + hex(status));
+  // Leave the layout build's no-profile flags (bits 17 and 18) to the register tests
+  uint32_t ignored = kLayoutBuild ? 0x6CC00u : 0xCC00u;
+  b.check((status & ~ignored) == (kStTxIdle | kStRxIdle | kStReady), "STATUS after reset: " + hex(status));
   b.compare_stats(RegStats(), b.read_stats(), "after reset");
   b.check(b.read(kRegIrqStatus) == 0, "IRQ_STATUS after reset");
   b.pay.stall = 0;
