@@ -95,6 +95,17 @@ enum : uint32_t {
 constexpr int kLine = 256;
 constexpr double kClockNs = 1.875;
 
+// Configuration of the instance under test
+#ifdef CZF_LAYOUT
+constexpr bool kLayoutBuild = true;
+constexpr int kCores = 2;
+constexpr int kZMax = 64;
+#else
+constexpr bool kLayoutBuild = false;
+constexpr int kCores = 6;
+constexpr int kZMax = 256;
+#endif
+
 struct Failure : std::runtime_error {
   using std::runtime_error::runtime_error;
 };
@@ -127,6 +138,7 @@ struct Expected {
   long last_llr_bit = -1;  // line bit position of the codeword's last LLR, when known
 };
 
+constexpr uint64_t kUncorrectableBit = 1u << 3;
 inline int tuser_cw_index(uint64_t u) { return u & 7; }
 inline bool tuser_uncorrectable(uint64_t u) { return (u >> 3) & 1; }
 inline int tuser_iterations(uint64_t u) { return (u >> 4) & 31; }
