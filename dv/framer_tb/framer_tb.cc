@@ -474,38 +474,50 @@ int main(int argc, char** argv) {
   Verilated::threadContextp()->fatalOnError(false);
 
   const char* only = std::getenv("FRAMER_TB_CASE");
-  auto selected = [&](const char* name) { return only == nullptr || std::strcmp(only, name) == 0; };
+  const bool stop_first = std::getenv("FRAMER_TB_STOP_FIRST") != nullptr;
 
   using namespace framer_tb;
   Bench bench;
   Tally tally;
-  if (selected("offsets_aw32")) case_offsets(bench, tally, 32, geometry(17, 4, 8));
-  if (selected("offsets_aw128")) case_offsets(bench, tally, 128, geometry(20, 4, 12));
-  if (selected("z17_stream")) case_z17(bench, tally);
-  if (selected("loss_rehunt")) case_loss(bench, tally);
-  if (selected("stress_ber_12e-2")) case_stress(bench, tally);
-  if (selected("disable")) case_disable(bench, tally);
-  if (selected("hold_switch")) case_hold(bench, tally);
-  if (selected("switch_in_lock")) case_switch(bench, tally);
-  if (selected("reset_traffic")) case_reset(bench, tally);
-  if (selected("flush_tail")) case_flush(bench, tally);
-  if (selected("dispatch")) {
-    // Slow cores push back into the framer
-    case_dispatch(bench, tally, "dispatch_z256", geometry(256, 8, 40), 150, 20, 200, 0);
-    case_dispatch(bench, tally, "dispatch_z100", geometry(100, 6, 20), 100, 20, 300, 0);
-    case_dispatch(bench, tally, "dispatch_z64", geometry(64, 4, 16), 60, 20, 400, 0);
-    case_dispatch(bench, tally, "dispatch_z17", geometry(17, 4, 12), 400, 40, 400, 0);
-    case_dispatch(bench, tally, "dispatch_z17_tail", geometry(17, 4, 16), 300, 30, 400, 0);
-    // Fast cores leave the rate to the receive path
-    case_dispatch(bench, tally, "rate_z128", geometry(128, 4, 16), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z64", geometry(64, 4, 16), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z32", geometry(32, 4, 24), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z100", geometry(100, 6, 20), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z60_tail", geometry(60, 4, 13), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z17", geometry(17, 4, 12), 4, 4, 400, 0.0);
+  const std::vector<std::pair<const char*, std::function<void()>>> cases = {
+      {"offsets_aw32", [&] { case_offsets(bench, tally, 32, geometry(17, 4, 8)); }},
+      {"offsets_aw128", [&] { case_offsets(bench, tally, 128, geometry(20, 4, 12)); }},
+      {"z17_stream", [&] { case_z17(bench, tally); }},
+      {"loss_rehunt", [&] { case_loss(bench, tally); }},
+      {"stress_ber_12e-2", [&] { case_stress(bench, tally); }},
+      {"disable", [&] { case_disable(bench, tally); }},
+      {"hold_switch", [&] { case_hold(bench, tally); }},
+      {"switch_in_lock", [&] { case_switch(bench, tally); }},
+      {"reset_traffic", [&] { case_reset(bench, tally); }},
+      {"flush_tail", [&] { case_flush(bench, tally); }},
+      // Slow cores push back into the framer
+      {"dispatch", [&] { case_dispatch(bench, tally, "dispatch_z256", geometry(256, 8, 40), 150, 20, 200, 0); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "dispatch_z100", geometry(100, 6, 20), 100, 20, 300, 0); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "dispatch_z64", geometry(64, 4, 16), 60, 20, 400, 0); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "dispatch_z17", geometry(17, 4, 12), 400, 40, 400, 0); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "dispatch_z17_tail", geometry(17, 4, 16), 300, 30, 400, 0); }},
+      // Fast cores leave the rate to the receive path
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z128", geometry(128, 4, 16), 4, 4, 400, 0.99); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z64", geometry(64, 4, 16), 4, 4, 400, 0.99); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z32", geometry(32, 4, 24), 4, 4, 400, 0.99); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z100", geometry(100, 6, 20), 4, 4, 400, 0.99); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z60_tail", geometry(60, 4, 13), 4, 4, 400, 0.99); }},
+      {"dispatch", [&] { case_dispatch(bench, tally, "rate_z17", geometry(17, 4, 12), 4, 4, 400, 0.0); }},
+      {"ber", [&] { case_ber(bench, tally, 1000); }},
+  };
+
+  // Run the selected cases, ending at the first failure when asked to
+  int not_run = 0;
+  for (const auto& [name, run] : cases) {
+    if (only != nullptr && std::strcmp(only, name) != 0) continue;
+    if (stop_first && tally.failed > 0) {
+      not_run++;
+      continue;
+    }
+    run();
   }
-  if (selected("ber")) case_ber(bench, tally, 1000);
+  if (not_run > 0) std::printf("framer: stopped at the first failure, %d cases not run\n", not_run);
   std::printf("framer: %ld cycles simulated\n", bench.cycles());
-  std::printf("framer: %d passed, %d failed\n", tally.passed, tally.failed);
+  std::printf("framer: %d passed, %d failed, %d not run\n", tally.passed, tally.failed, not_run);
   return tally.failed == 0 ? 0 : 1;
 }
