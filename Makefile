@@ -64,5 +64,6 @@ test: code-check test-model test-core test-tx test-framer test-out test-top
 clean:
 	rm -rf $(BUILD)
 
-# The CI entry point
-ci: lint elab test mutants-ci
+# The CI entry point, with the mutants after the unit tests they rely on
+ci: lint elab test
+	$(MAKE) --no-print-directory mutants-ci
