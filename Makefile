@@ -66,4 +66,4 @@ clean:
 
 # The CI entry point, with the mutants after the unit tests they rely on
 ci: lint elab test
-	$(MAKE) --no-print-directory mutants-ci
+	$(MAKE) --no-print-directory --output-sync=none mutants-ci

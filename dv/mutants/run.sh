@@ -24,7 +24,9 @@ export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-3600}
 # the testbench makefiles fix their own -j. The optimization level moves from
 # -CFLAGS to the fast-path code only, because a level in -CFLAGS also applies to
 # the several megabytes of initialization code, which take most of the build
-# time at -O2 and run once.
+# time at -O2 and run once. The output is split into small files and never
+# grouped, so that a copy recompiles only the files its fault changes and takes
+# the rest from the compiler cache.
 real_verilator=$(command -v verilator) || { echo "mutants: verilator is not installed" >&2; exit 1; }
 cat > "$work/bin/verilator" <<EOF
 #!/usr/bin/env bash
@@ -50,7 +52,8 @@ while [ \$# -gt 0 ]; do
   args+=("\$1")
   shift
 done
-exec "$real_verilator" "\${args[@]}" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+exec "$real_verilator" "\${args[@]}" -MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0" \\
+  --output-groups 0 --output-split 4000 --output-split-cfuncs 4000
 EOF
 chmod +x "$work/bin/verilator"
 export PATH=$work/bin:$PATH
@@ -103,6 +106,10 @@ classify() {
 
 run_one() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6
+  if [ -z "$id" ] || [ -z "$file" ]; then
+    echo "mutant ?: ERROR (row without an id or a file)"
+    return 0
+  fi
   local copy=$work/$id
   local log=$work/logs/$id.log
   local started=$SECONDS
@@ -148,7 +155,9 @@ run_one() {
 
   # Report the wall time and the processor time of the copy, build and test
   local cpu
-  cpu=$(times | tail -1 | awk '{ split($1, u, /[ms]/); split($2, k, /[ms]/); printf "%d", u[1] * 60 + u[2] + k[1] * 60 + k[2] }')
+  times > "$log.times"
+  cpu=$(tail -1 "$log.times" | awk '{ split($1, u, /[ms]/); split($2, k, /[ms]/); printf "%d", u[1] * 60 + u[2] + k[1] * 60 + k[2] }')
+  rm -f "$log.times"
   echo "mutant $id: $(classify "$status" "$log" "$copy/$binary") $make_target $file:$line, $((SECONDS - started)) s, cpu $cpu s"
   rm -rf "$copy"
 }
@@ -171,7 +180,7 @@ echo "mutants: ${selection[*]:-every row}, $jobs at a time, $MUTANT_BUILD_JOBS b
 grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
   selected "$id" "$target" || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
-done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
+done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
 # Compare with the listed survivors and crashes
 unexpected=0
