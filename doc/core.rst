@@ -266,4 +266,8 @@ cycles for failing codewords and 263 for codewords corrected in iteration 8.
 
 Without the sweep, ``full/czf_core_ctrl`` of ``make synth`` has 109.4 ps of
 slack at the slow corner. Its worst path still runs from the header input
-``z`` to ``issue_rotation``.
+``z`` to ``issue_rotation``. The final check alone at full size, with its RAMs
+as macros, has 622.5 ps. That run (``make build/syn/full/czf_core_check/done
+SYN_RAM_czf_core_check=macro SYN_F_czf_core_check="rtl/common.f rtl/core.f"``)
+is not yet in the list that ``make synth`` runs, and ``full/czf_core_unload``,
+which now contains the check, has not been timed again.
