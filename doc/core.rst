@@ -258,7 +258,7 @@ default code's cycle model, and at most 261 cycles per codeword.
      - 261
      - 253
    * - ``res.checked`` after ``res_valid``, default code at the limit
-     - 24 (``W_total + 4``)
+     - ``W_total + 4`` by design, 24
      - 24
 
 Before the final check moved behind the unload, the same run measured 260
