@@ -693,7 +693,8 @@ module czf_encoder
   assign unused_fields = ^{hdr.nb, hdr.iter_limit, hdr.offset, hdr.order, hdr.weight,
                            sched_entry.position, sched_entry.index, e0.hi, e0.has_pre, e0.has_suf,
                            e0.suf_hi, e0.sf_offset,
-                           e0.beat_end, e0.sf_start};
+                           e0.beat_end, e0.sf_start, e0.short_cw, e0.end_valid, e0.end_start,
+                           e0.end_pos};
 
 `ifndef SYNTHESIS
   // Input handshake

@@ -32,6 +32,7 @@ module czf_tx
   logic seq_held;
   logic framer_busy;
   logic encoder_busy;
+  logic short_busy;
   logic gearbox_busy;
   logic framer_stopped;
 
@@ -40,10 +41,16 @@ module czf_tx
   czf_tx_slot_t slot;
   logic enc_slot_ready;
   logic gbx_slot_ready;
+  logic full_slot_ready;
+  logic short_slot_ready;
 
   logic [1:0] bank_valid;
   logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank;
   logic [1:0] bank_release;
+
+  logic short_valid;
+  logic short_ready;
+  logic [SHORT_ENDS-1:0][SHORT_PAR_W-1:0] short_par;
 
   czf_tx_framer #(
       .CFG(CFG),
@@ -69,8 +76,9 @@ module czf_tx
 
   assign framer_stopped = seq_idle || seq_held;
 
-  // Every slot goes to the encoder and to the line queue in the same cycle
+  // Every slot goes to its encoder and to the line queue in the same cycle
   assign slot_ready = enc_slot_ready && gbx_slot_ready;
+  assign enc_slot_ready = slot.short_cw ? short_slot_ready : full_slot_ready;
 
   czf_encoder #(
       .CFG(CFG),
@@ -83,13 +91,33 @@ module czf_tx
       .hdr(tx_hdr),
       .sched_valid(tx_sched_valid),
       .sched_entry(tx_sched_entry),
-      .slot_valid(slot_valid && gbx_slot_ready),
-      .slot_ready(enc_slot_ready),
+      .slot_valid(slot_valid && gbx_slot_ready && !slot.short_cw),
+      .slot_ready(full_slot_ready),
       .slot(slot),
       .bank_valid(bank_valid),
       .bank(bank),
       .bank_release(bank_release),
       .busy(encoder_busy)
+  );
+
+  czf_tx_short_encoder #(
+      .CFG(CFG),
+      .hdr_t(hdr_t),
+      .sched_t(sched_t),
+      .slot_t(czf_tx_slot_t)
+  ) u_short_encoder (
+      .clk(clk),
+      .rst_n(rst_n),
+      .hdr(tx_hdr),
+      .sched_valid(tx_sched_valid),
+      .sched_entry(tx_sched_entry),
+      .slot_valid(slot_valid && gbx_slot_ready && slot.short_cw),
+      .slot_ready(short_slot_ready),
+      .slot(slot),
+      .par_valid(short_valid),
+      .par_ready(short_ready),
+      .par(short_par),
+      .busy(short_busy)
   );
 
   czf_tx_gearbox #(
@@ -107,6 +135,9 @@ module czf_tx
       .bank_valid(bank_valid),
       .bank(bank),
       .bank_release(bank_release),
+      .short_valid(short_valid),
+      .short_ready(short_ready),
+      .short_par(short_par),
       .flush(framer_stopped),
       .busy(gearbox_busy),
       .m_axis_txc_tvalid(m_axis_txc_tvalid),
@@ -118,7 +149,7 @@ module czf_tx
   // Side status
   logic drained;
 
-  assign drained = !framer_busy && !encoder_busy && !gearbox_busy;
+  assign drained = !framer_busy && !encoder_busy && !short_busy && !gearbox_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -7,7 +7,8 @@ module czf_tx_framer
     parameter czf_cfg_t CFG = CZF_CFG,
     parameter type ctrl_t = czf_ctrl_t,
     parameter type hdr_t = czf_code_hdr_t,
-    parameter type slot_t = czf_tx_slot_t
+    parameter type slot_t = czf_tx_slot_t,
+    parameter type plan_t = czf_tx_plan_t
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,32 +48,6 @@ module czf_tx_framer
     SEQ_HELD,
     SEQ_FLUSH
   } seq_e;
-
-  typedef struct packed {
-    pos_t hi;
-    pos_t sys_lo;
-    pos_t sys_hi;
-    pos_t suf_hi;
-    pos_t run2_lo;
-    pos_t sf_offset;
-    logic has_run2;
-    logic has_sys;
-    logic sys_first;
-    logic sys_last;
-    logic has_pre;
-    logic has_suf;
-    logic beat_end;
-    logic sf_start;
-    pos_t aw_lo;
-    logic [AW_LEN_W-1:0] aw_cnt;
-    logic [AW_LEN_W-1:0] aw_base;
-    pos_t pay_lo;
-    pos_t pay_first;
-    pos_t run2_pay_lo;
-    pos_t pay_cnt;
-    logic run2_sf;
-    logic stop;
-  } plan_t;
 
   function automatic beat_t range_mask(input pos_t lo, input pos_t hi);
     beat_t ones;
@@ -125,6 +100,8 @@ module czf_tx_framer
   logic tail_flush_d;
   logic [AW_LEN_W-1:0] aw_left_q;
   logic [AW_LEN_W-1:0] aw_left_d;
+  span_t base_q;
+  span_t base_d;
 
   plan_t plan_d;
   plan_t plan_q;
@@ -147,6 +124,36 @@ module czf_tx_framer
   logic [AW_LEN_W-1:0] aw_next;
   logic [AW_LEN_W-1:0] aw_run2;
 
+  // Plan a whole beat of a short profile
+  logic short_q;
+  logic short_stop;
+  span_t short_hi;
+  span_t short_next_base;
+  logic [CW_INDEX_W-1:0] short_retired;
+  plan_t short_plan;
+
+  czf_tx_short_plan #(
+      .CFG(CFG),
+      .ctrl_t(ctrl_t),
+      .plan_t(plan_t)
+  ) u_short_plan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ctrl(ctrl),
+      .hold(hold),
+      .k_len(k_len),
+      .n_len(n_len),
+      .base(base_q),
+      .cw(cw_q),
+      .start(start_q),
+      .short_cw(short_q),
+      .plan(short_plan),
+      .stop(short_stop),
+      .hi(short_hi),
+      .retired(short_retired),
+      .next_base(short_next_base)
+  );
+
   // Plan the next piece of the line
   always_comb begin
     mode_d = mode_q;
@@ -158,6 +165,7 @@ module czf_tx_framer
     first_d = first_q;
     tail_flush_d = tail_flush_q;
     aw_left_d = aw_left_q;
+    base_d = base_q;
     plan_d = '0;
     plan_emit = 1'b0;
     cw_done = 1'b0;
@@ -180,10 +188,24 @@ module czf_tx_framer
           prefix_d = 1'b0;
           first_d = 1'b1;
           aw_left_d = ctrl.aw_len;
+          base_d = '0;
         end
       end
 
-      SEQ_SYS: begin
+      // A short profile gives one piece per beat
+      SEQ_SYS:
+      if (short_q) begin
+        plan_emit = 1'b1;
+        plan_d = short_plan;
+        if (short_stop) begin
+          mode_d  = ctrl.tx_enable ? SEQ_HELD : SEQ_IDLE;
+          start_d = (ctrl.tx_enable && short_hi != span_t'(LINE_W)) ? pos_t'(short_hi) : '0;
+        end else begin
+          start_d = '0;
+          cw_d = cw_q + short_retired;
+          base_d = short_next_base;
+        end
+      end else begin
         plan_emit = 1'b1;
         plan_d.has_sys = 1'b1;
         plan_d.sys_lo = start_q;
@@ -275,6 +297,7 @@ module czf_tx_framer
             prefix_d = 1'b0;
             first_d = 1'b1;
             aw_left_d = ctrl.aw_len;
+            base_d = span_t'(start_q);
           end else begin
             mode_d = SEQ_FLUSH;
           end
@@ -349,14 +372,18 @@ module czf_tx_framer
 
   assign seq_step = !plan_emit || !plan_v || plan_take;
 
-  // Parity head and superframe mark positions of a piece with one run
+  // Parity head, superframe mark and payload run positions of a long piece
   plan_t plan_out;
 
   always_comb begin
     plan_out = plan_d;
-    if (!plan_d.has_run2) begin
-      plan_out.suf_hi = plan_d.hi;
-      plan_out.sf_offset = plan_d.sys_lo;
+    if (!plan_d.short_cw) begin
+      if (!plan_d.has_run2) begin
+        plan_out.suf_hi = plan_d.hi;
+        plan_out.sf_offset = plan_d.sys_lo;
+      end
+      plan_out.run2_hi  = plan_d.has_run2 ? pos_t'(LINE_W) : plan_d.run2_pay_lo;
+      plan_out.run2_cum = plan_d.pay_first;
     end
   end
 
@@ -371,6 +398,7 @@ module czf_tx_framer
       first_q <= 1'b0;
       tail_flush_q <= 1'b0;
       aw_left_q <= '0;
+      base_q <= '0;
     end else if (cancel) begin
       mode_q  <= cancel_stop ? SEQ_IDLE : SEQ_HELD;
       start_q <= cancel_stop ? '0 : cancel_start;
@@ -384,6 +412,7 @@ module czf_tx_framer
       first_q <= first_d;
       tail_flush_q <= tail_flush_d;
       aw_left_q <= aw_left_d;
+      base_q <= base_d;
     end
   end
 
@@ -460,23 +489,43 @@ module czf_tx_framer
   // have closed the previous superframe, and a piece that joined the start to
   // the previous superframe's end loses its second run. A stop always leaves a
   // piece, to drop a partly used payload beat.
+  // A short piece is cut at the superframe start, dropping every run and
+  // parity of the new superframe.
   logic cancel_alone;
   logic cancel_joined;
+  logic cancel_short;
 
-  assign cancel_alone = plan_q.sf_start && plan_q.sys_first && !plan_q.run2_sf;
-  assign cancel_joined = plan_q.run2_sf;
-  assign cancel = plan_v && !avail && (cancel_alone || cancel_joined) && (!ctrl.tx_enable || hold);
+  assign cancel_alone = !plan_q.short_cw && plan_q.sf_start && plan_q.sys_first && !plan_q.run2_sf;
+  assign cancel_joined = !plan_q.short_cw && plan_q.run2_sf;
+  assign cancel_short = plan_q.short_cw && plan_q.sf_cut;
+  assign cancel = plan_v && !avail && (cancel_alone || cancel_joined || cancel_short) &&
+      (!ctrl.tx_enable || hold);
   assign cancel_stop = !ctrl.tx_enable;
-  assign cancel_emit = cancel_stop || cancel_joined || plan_q.has_pre;
-  assign cancel_start = cancel_joined ? plan_q.run2_lo : plan_q.sys_lo;
+  assign cancel_emit = cancel_stop || cancel_joined || plan_q.has_pre ||
+      (cancel_short && plan_q.cut_lo != plan_q.sys_lo);
+  assign cancel_start = cancel_short ? plan_q.cut_lo : cancel_joined ? plan_q.run2_lo : plan_q.sys_lo;
 
   always_comb begin
-    if (cancel_joined) begin
+    if (cancel_short) begin
+      cancel_plan = plan_q;
+      cancel_plan.sf_cut = 1'b0;
+      cancel_plan.sf_start = 1'b0;
+      cancel_plan.sf_offset = '0;
+      cancel_plan.aw_cnt = '0;
+      cancel_plan.pay_cnt = plan_q.pay_first;
+      if (plan_q.cut_index == 2'd0) cancel_plan.sys_hi = plan_q.pay_lo;
+      if (plan_q.cut_index <= 2'd1) cancel_plan.run2_hi = plan_q.run2_pay_lo;
+      cancel_plan.run3_hi = plan_q.run3_pay_lo;
+      for (int u = 0; u < SHORT_ENDS; u++) begin
+        if (plan_q.end_index[u] >= plan_q.cut_index) cancel_plan.end_valid[u] = 1'b0;
+      end
+    end else if (cancel_joined) begin
       cancel_plan = plan_q;
       cancel_plan.has_run2 = 1'b0;
       cancel_plan.run2_sf = 1'b0;
       cancel_plan.run2_lo = '0;
       cancel_plan.run2_pay_lo = '0;
+      cancel_plan.run2_hi = '0;
       cancel_plan.pay_cnt = plan_q.pay_first;
       cancel_plan.aw_lo = '0;
       cancel_plan.aw_cnt = '0;
@@ -554,10 +603,13 @@ module czf_tx_framer
   logic [AW_MAX-1:0] f2_aw;
   logic [AMT_W-1:0] f2_pay_amt;
   logic [AMT_W-1:0] f2_run2_amt;
+  logic [AMT_W-1:0] f2_run3_amt;
   logic [AMT_W-1:0] f2_aw_amt;
   pos_t f2_pay_lo;
   pos_t f2_run2_lo;
   pos_t f2_run2_hi;
+  pos_t f2_run3_lo;
+  pos_t f2_run3_hi;
   pos_t f2_aw_hi;
   plan_t f2_plan;
 
@@ -576,12 +628,16 @@ module czf_tx_framer
       f2_win <= {win_q[1], win_q[0]};
       f2_aw <= ctrl.aw_word;
       f2_pay_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) - AMT_W'(plan_q.pay_lo);
-      f2_run2_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) + AMT_W'(plan_q.pay_first) -
+      f2_run2_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) + AMT_W'(plan_q.run2_cum) -
           AMT_W'(plan_q.run2_pay_lo);
+      f2_run3_amt <= AMT_W'(LINE_W) + AMT_W'(win_off) + AMT_W'(plan_q.run3_cum) -
+          AMT_W'(plan_q.run3_pay_lo);
       f2_aw_amt <= AMT_W'(LINE_W) + AMT_W'(plan_q.aw_base) - AMT_W'(plan_q.aw_lo);
       f2_pay_lo <= plan_q.pay_lo;
       f2_run2_lo <= plan_q.run2_pay_lo;
-      f2_run2_hi <= plan_q.has_run2 ? pos_t'(LINE_W) : plan_q.run2_pay_lo;
+      f2_run2_hi <= plan_q.run2_hi;
+      f2_run3_lo <= plan_q.run3_pay_lo;
+      f2_run3_hi <= plan_q.run3_hi;
       f2_aw_hi <= plan_q.aw_lo + pos_t'(plan_q.aw_cnt);
       f2_plan <= plan_q;
     end
@@ -590,6 +646,7 @@ module czf_tx_framer
   // Place payload and alignment word at their line positions
   beat_t pay_bits;
   beat_t run2_bits;
+  beat_t run3_bits;
   beat_t aw_bits;
 
   assign pay_bits = beat_t'({f2_win, beat_t'(0)} >> f2_pay_amt) & range_mask(
@@ -598,11 +655,14 @@ module czf_tx_framer
   assign run2_bits = beat_t'({f2_win, beat_t'(0)} >> f2_run2_amt) & range_mask(
       f2_run2_lo, f2_run2_hi
   );
+  assign run3_bits = beat_t'({f2_win, beat_t'(0)} >> f2_run3_amt) & range_mask(
+      f2_run3_lo, f2_run3_hi
+  );
   assign aw_bits = beat_t'({f2_aw, beat_t'(0)} >> f2_aw_amt) & range_mask(f2_plan.aw_lo, f2_aw_hi);
 
   always_comb begin
     slot = '0;
-    slot.data = f2_plan.has_sys ? (pay_bits | run2_bits | aw_bits) : '0;
+    slot.data = f2_plan.has_sys ? (pay_bits | run2_bits | run3_bits | aw_bits) : '0;
     slot.hi = f2_plan.hi;
     slot.sys_lo = f2_plan.sys_lo;
     slot.sys_hi = f2_plan.sys_hi;
@@ -617,6 +677,10 @@ module czf_tx_framer
     slot.has_suf = f2_plan.has_suf;
     slot.beat_end = f2_plan.beat_end;
     slot.sf_start = f2_plan.sf_start;
+    slot.short_cw = f2_plan.short_cw;
+    slot.end_valid = f2_plan.end_valid;
+    slot.end_start = f2_plan.end_start;
+    slot.end_pos = f2_plan.end_pos;
   end
 
   assign slot_valid = f2_v;
@@ -629,7 +693,10 @@ module czf_tx_framer
   assign unused_fields = ^{ctrl.rx_enable, ctrl.tolerance, ctrl.presync, ctrl.loss, hdr.mb,
                            hdr.iter_limit, hdr.offset, hdr.order, hdr.weight, fifo_count,
                            f2_plan.aw_cnt, f2_plan.aw_base, f2_plan.pay_cnt, f2_plan.stop,
-                           f2_plan.pay_lo, f2_plan.pay_first, f2_plan.run2_pay_lo, f2_plan.run2_sf};
+                           f2_plan.pay_lo, f2_plan.pay_first, f2_plan.run2_pay_lo, f2_plan.run2_sf,
+                           f2_plan.run2_hi, f2_plan.run2_cum, f2_plan.run3_pay_lo, f2_plan.run3_hi,
+                           f2_plan.run3_cum, f2_plan.end_index, f2_plan.sf_cut, f2_plan.cut_index,
+                           f2_plan.cut_lo};
 
 `ifndef SYNTHESIS
   // Handshakes
@@ -642,13 +709,22 @@ module czf_tx_framer
   assert property (@(posedge clk) disable iff (!rst_n) win_v[1] |-> win_v[0])
   else $error("czf_tx_framer: window has a gap");
   assert property (@(posedge clk) disable iff (!rst_n)
-      plan_v && plan_q.has_sys |-> plan_q.sys_lo < plan_q.sys_hi && plan_q.sys_hi <= plan_q.hi)
+      plan_v && plan_q.has_sys && !plan_q.short_cw |->
+      plan_q.sys_lo < plan_q.sys_hi && plan_q.sys_hi <= plan_q.hi)
   else $error("czf_tx_framer: empty or misplaced systematic run");
   assert property (@(posedge clk) disable iff (!rst_n) plan_v |-> 32'(plan_q.hi) <= LINE_W)
   else $error("czf_tx_framer: piece past the beat end");
   assert property (@(posedge clk) disable iff (!rst_n)
-      mode_q == SEQ_SYS |-> sys_end_q > span_t'(start_q) && par_end_q > sys_end_q)
+      mode_q == SEQ_SYS && !short_q |-> sys_end_q > span_t'(start_q) && par_end_q > sys_end_q)
   else $error("czf_tx_framer: codeword bounds out of order");
+  assert property (@(posedge clk) disable iff (!rst_n) mode_q == SEQ_SYS && short_q |-> $signed(
+      base_q + n_len
+  ) > 0 && $signed(
+      base_q
+  ) <= $signed(
+      span_t'({1'b0, start_q})
+  ))
+  else $error("czf_tx_framer: short codeword start out of range");
 
   // A cancelled piece never races the sequencer
   assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !seq_step && !f1_fire)

@@ -24,6 +24,10 @@ module czf_tx_gearbox
     input  logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank,
     output logic [1:0]                                bank_release,
 
+    input  logic                                   short_valid,
+    output logic                                   short_ready,
+    input  logic [SHORT_ENDS-1:0][SHORT_PAR_W-1:0] short_par,
+
     input  logic flush,
     output logic busy,
 
@@ -43,6 +47,7 @@ module czf_tx_gearbox
   localparam int unsigned PLACE_W = LINE_W + Z_MAX;
   localparam int unsigned AMT_W = $clog2(PLACE_W);
   localparam int unsigned QUEUE_COUNT_W = $clog2(FIFO_DEPTH + 1);
+  localparam int unsigned SHORT_PLACE_W = 2 * LINE_W;
 
   typedef logic [LINE_W-1:0] beat_t;
   typedef logic signed [SPAN_W-1:0] off_t;
@@ -111,7 +116,8 @@ module czf_tx_gearbox
   logic primed;
   logic prime_ok;
 
-  assign prime_ok = primed || flush || (32'(fifo_count) >= PRIME_DEPTH) || (bank_valid != '0);
+  assign prime_ok = primed || flush || (32'(fifo_count) >= PRIME_DEPTH) || (bank_valid != '0) ||
+      short_valid;
 
   // Choose the parity piece and the blocks that fall into it
   logic g_adv;
@@ -171,7 +177,8 @@ module czf_tx_gearbox
     head_hi = off_t'({1'b0, head.suf_hi});
     if (both) bank_ok = bank_valid[bank_sel] && bank_valid[!bank_sel];
     else bank_ok = bank_valid[bank_sel];
-    g1_fire = head_valid && prime_ok && g_adv && (!use_parity || bank_ok);
+    g1_fire = head_valid && prime_ok && g_adv && (!use_parity || bank_ok) &&
+        (!head.short_cw || short_valid);
 
     for (int i = 0; i < MULTIPLES; i++) begin
       pos_mul[i]  = base_off + zmul_q[i];
@@ -223,7 +230,8 @@ module czf_tx_gearbox
     end
   end
 
-  assign head_ready = g1_fire && last_op;
+  assign head_ready  = g1_fire && last_op;
+  assign short_ready = g1_fire && head.short_cw;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) primed <= 1'b0;
@@ -257,6 +265,10 @@ module czf_tx_gearbox
   logic g2_en[PLACERS];
   index_t g2_index[PLACERS];
   amt_t g2_amt[PLACERS];
+  logic g2_short;
+  logic [SHORT_ENDS-1:0] g2_short_en;
+  logic [SHORT_ENDS-1:0][SHORT_PAR_W-1:0] g2_short_par;
+  logic [SHORT_ENDS-1:0][POS_W-1:0] g2_short_pos;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) g2_v <= 1'b0;
@@ -277,6 +289,10 @@ module czf_tx_gearbox
       g2_en <= place_en;
       g2_index <= place_index;
       g2_amt <= place_amt;
+      g2_short <= head.short_cw;
+      g2_short_en <= head.short_cw ? head.end_valid : '0;
+      g2_short_par <= short_par;
+      g2_short_pos <= head.end_pos;
     end
   end
 
@@ -290,6 +306,19 @@ module czf_tx_gearbox
     assign placed[i] = g2_en[i] ? beat_t'((PLACE_W'(block) << g2_amt[i]) >> Z_MAX) : '0;
   end
 
+  // Place the parity of each short codeword whose run ends in this beat. The
+  // part past the beat end goes to the next beat, which is always the next
+  // piece, because a short profile gives one piece per beat.
+  logic [SHORT_PLACE_W-1:0] short_placed;
+  beat_t carry_q;
+
+  always_comb begin
+    short_placed = '0;
+    for (int u = 0; u < SHORT_ENDS; u++) begin
+      if (g2_short_en[u]) short_placed |= SHORT_PLACE_W'(g2_short_par[u]) << g2_short_pos[u];
+    end
+  end
+
   beat_t acc;
   txc_user_t acc_user;
   beat_t acc_d;
@@ -298,7 +327,13 @@ module czf_tx_gearbox
   always_comb begin
     acc_d = acc | g2_data;
     for (int i = 0; i < PLACERS; i++) acc_d = acc_d | placed[i];
+    if (g2_short) acc_d = acc_d | carry_q | short_placed[LINE_W-1:0];
     acc_user_d = acc_user | g2_user;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) carry_q <= '0;
+    else if (g2_v && g_adv && g2_short) carry_q <= short_placed[SHORT_PLACE_W-1:LINE_W];
   end
 
   assign g_adv = !(g2_v && g2_emit && m_axis_txc_tvalid && !m_axis_txc_tready);
@@ -326,12 +361,13 @@ module czf_tx_gearbox
     end
   end
 
-  assign busy = head_valid || pre_done || g2_v || m_axis_txc_tvalid;
+  assign busy = head_valid || pre_done || g2_v || m_axis_txc_tvalid || (carry_q != '0);
 
   // Fields used by the framer and the encoder only
   logic unused_fields;
   assign unused_fields = ^{hdr.nb, hdr.kb, hdr.iter_limit, hdr.offset, hdr.order, hdr.weight,
-                           head.sys_first, head.sys_last, head.run2_lo, head.has_run2};
+                           head.sys_first, head.sys_last, head.run2_lo, head.has_run2,
+                           head.end_start};
 
 `ifndef SYNTHESIS
   // Line handshake
@@ -372,6 +408,16 @@ module czf_tx_gearbox
   end
   assert property (@(posedge clk) disable iff (!rst_n) g2_v |-> (g2_data & acc) == '0)
   else $error("czf_tx_gearbox: systematic bits land on used line bits");
+
+  // Short parity lands on free line bits and is carried only into a short piece
+  assert property (@(posedge clk) disable iff (!rst_n)
+      g2_v && g2_short |-> (short_placed[LINE_W-1:0] & (g2_data | carry_q | acc)) == '0)
+  else $error("czf_tx_gearbox: short parity lands on used line bits");
+  assert property (@(posedge clk) disable iff (!rst_n) g2_v && !g2_short |-> carry_q == '0)
+  else $error("czf_tx_gearbox: parity carried into a piece of a long profile");
+  assert property (@(posedge clk) disable iff (!rst_n)
+      g2_v && g2_short && !g2_emit |-> short_placed[SHORT_PLACE_W-1:LINE_W] == '0)
+  else $error("czf_tx_gearbox: parity carried out of a partial beat");
 `endif
 
 endmodule
