@@ -34,7 +34,9 @@ module czf_tx_harness
     input  logic                      m_axis_txc_tready,
     output logic [CZF_CFG.LINE_W-1:0] m_axis_txc_tdata,
     output logic                      sf_start,
-    output logic [ LINE_OFFSET_W-1:0] sf_offset
+    output logic [ LINE_OFFSET_W-1:0] sf_offset,
+
+    output logic framer_stopping
 );
 
   czf_ctrl_t ctrl;
@@ -62,8 +64,13 @@ module czf_tx_harness
     entry.last = sched_last;
   end
 
-  assign sf_start  = user.sf_start;
+  assign sf_start = user.sf_start;
   assign sf_offset = user.sf_offset;
+
+  // Show that the framer has taken a stop: it is off, or it places the last
+  // parity tail before going off (state 3 is SEQ_TAIL)
+  assign framer_stopping = u_tx.seq_idle ||
+      (32'(u_tx.u_framer.mode_q) == 3 && u_tx.u_framer.tail_flush_q);
 
   czf_tx u_tx (
       .clk(clk),

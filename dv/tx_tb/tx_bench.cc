@@ -291,9 +291,21 @@ bool Bench::stop(long limit) {
 
 void Bench::disable_pulse(int cycles) {
   dut_->tx_enable = 0;
+  bool stopping = false;
   for (int i = 0; i < cycles; i++) {
     step();
-    if (dut_->tx_idle) fail("stop was not cancelled by setting TX_ENABLE again");
+    if (dut_->tx_idle && !stopping) fail("stop was not cancelled by setting TX_ENABLE again");
+    stopping = stopping || dut_->framer_stopping;
+  }
+
+  // A framer that waits for the first payload of a superframe is at the
+  // boundary, so the stop can take effect inside the pulse. Finish that stop
+  // and start again, as a source would see it.
+  if (stopping) {
+    stops_in_pulse++;
+    if (!stop(200000)) return;
+    enable();
+    return;
   }
   dut_->tx_enable = 1;
 }

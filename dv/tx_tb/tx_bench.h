@@ -53,6 +53,7 @@ class Bench {
   double offer_rate = 1.0;  // chance a new payload beat is offered
   double ready_rate = 1.0;  // chance the line is ready
   long offer_limit = -1;    // payload beats offered in all, -1 for no limit
+  long stops_in_pulse = 0;  // disable pulses in which the stop took effect
 
   // Clocking
   void step();

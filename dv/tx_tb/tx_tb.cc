@@ -89,14 +89,25 @@ void print_target(const std::string& name, double rate) {
               rate >= 1.0 ? "PASS" : "MISS");
 }
 
+// A line that pauses while payload is offered fails the case
+Result rate_result(Bench& bench, Result result, double rate) {
+  result = finish(bench, result);
+  if (result.pass && rate < 1.0) {
+    result.pass = false;
+    result.detail = "line busy " + std::to_string(100.0 * rate) + " % of the cycles";
+  }
+  return result;
+}
+
 // Line busy every cycle while payload is offered and the line is ready
 Result rate_case(const std::string& name, const std::string& seed, const czf::Profile& profile) {
   Result result;
   if (!valid_or_fail(profile, &result)) return result;
   czf::Rng rng(txtb::named_seed(seed + "_framer"));
   auto bench = start_bench(seed, profile, txtb::framer_settings(std::min(64, profile.k() / 2), rng));
-  print_target(name, measure_line_rate(*bench));
-  return finish(*bench, result);
+  double rate = measure_line_rate(*bench);
+  print_target(name, rate);
+  return rate_result(*bench, result, rate);
 }
 
 Result case_default_code() {
@@ -110,8 +121,9 @@ Result case_default_code() {
     return result;
   }
   auto bench = start_bench("seed_tx_default_code", profile, czf::default_framer_settings());
-  print_target(g_suite + "_line_rate_default_code", measure_line_rate(*bench));
-  return finish(*bench, result);
+  double rate = measure_line_rate(*bench);
+  print_target(g_suite + "_line_rate_default_code", rate);
+  return rate_result(*bench, result, rate);
 }
 
 Result case_z17_shift16() {
@@ -349,7 +361,11 @@ Result case_random_events(const std::string& seed, const std::vector<ProfileShap
     if (!valid_or_fail(profiles.back(), &result)) return result;
   }
   auto pick = [&rng](int n) { return static_cast<int>(rng.next() % static_cast<uint64_t>(n)); };
-  auto bench = start_bench(seed, profiles[0], txtb::framer_settings(64, rng));
+
+  // Keep the alignment word shorter than every profile's k
+  int aw_limit = 128;
+  for (const auto& profile : profiles) aw_limit = std::min(aw_limit, profile.k() - 1);
+  auto bench = start_bench(seed, profiles[0], txtb::framer_settings(std::min(64, aw_limit), rng));
   bench->enable();
   for (int event = 0; event < events && !bench->failed(); event++) {
     bench->offer_rate = 0.6 + 0.1 * pick(5);
@@ -358,7 +374,7 @@ Result case_random_events(const std::string& seed, const std::vector<ProfileShap
     const czf::Profile& next = profiles[pick(static_cast<int>(profiles.size()))];
     if (!bench->running()) {
       if (action == 0) bench->load_profile(next);
-      if (action == 1) bench->set_framer(txtb::framer_settings(32 + pick(97), rng));
+      if (action == 1) bench->set_framer(txtb::framer_settings(std::min(32 + pick(97), aw_limit), rng));
       bench->enable();
       continue;
     }
@@ -390,6 +406,8 @@ Result case_random_events(const std::string& seed, const std::vector<ProfileShap
     }
   }
   if (bench->running()) bench->stop(kWatchdog);
+  std::printf("%s:   %ld disable pulses reached a superframe boundary and stopped the side\n", g_suite.c_str(),
+              bench->stops_in_pulse);
   return finish(*bench, result);
 }
 
@@ -452,8 +470,164 @@ Result case_random_rates(int z_max, int count) {
   }
   print_target(g_suite + "_line_rate_random_z32_up", lowest);
   if (!worst.empty()) std::printf("%s:   lowest rate at %s\n", g_suite.c_str(), worst.c_str());
+  if (result.pass && lowest < 1.0) result = {false, worst + ": line busy " + std::to_string(100.0 * lowest) + " %"};
   return result;
 }
+
+// Short codewords (n of at most 256) with backpressure, three superframes each
+const std::vector<Size> kShortSizes = {{16, 4, 8},  {17, 4, 8},  {16, 4, 12}, {16, 6, 12}, {24, 4, 8},
+                                       {17, 4, 15}, {17, 7, 15}, {20, 6, 12}, {32, 4, 8},  {16, 8, 16}};
+
+Result case_short_sizes() {
+  Result result;
+  for (const Size& size : kShortSizes) {
+    std::string tag = "z" + std::to_string(size.z) + "_mb" + std::to_string(size.mb) + "_nb" + std::to_string(size.nb);
+    czf::Rng rng(txtb::named_seed("seed_tx_short_profile_" + tag));
+    ProfileShape shape;
+    shape.z = size.z;
+    shape.mb = size.mb;
+    shape.nb = size.nb;
+    shape.max_col_weight = 8;
+    czf::Profile profile = txtb::make_profile(shape, rng);
+    int aw_len = std::min(32 + size.z % 97, profile.k() - 1);
+    Result one = run_profile("seed_tx_short_" + tag, profile, txtb::framer_settings(aw_len, rng), 3, 0.9, 0.75);
+    std::printf("%s:   short size %s: %s\n", g_suite.c_str(), tag.c_str(), one.pass ? "ok" : one.detail.c_str());
+    if (!one.pass && result.pass) result = {false, tag + ": " + one.detail};
+  }
+  return result;
+}
+
+// Switch between short and long profiles, so superframes start in mid-beat
+Result case_short_switch() {
+  czf::Rng rng(txtb::named_seed("seed_tx_short_switch_profiles"));
+  std::vector<ProfileShape> shapes = {{16, 4, 8, 4, false, false},  {17, 7, 15, 4, false, false},
+                                      {48, 5, 21, 4, false, false}, {24, 4, 8, 4, false, true},
+                                      {17, 4, 8, 4, false, false},  {32, 4, 8, 4, false, false},
+                                      {16, 4, 8, 4, false, false}};
+  std::vector<czf::Profile> profiles;
+  Result result;
+  for (const auto& shape : shapes) {
+    profiles.push_back(txtb::make_profile(shape, rng));
+    if (!valid_or_fail(profiles.back(), &result)) return result;
+  }
+  auto bench = start_bench("seed_tx_short_switch", profiles[0], txtb::framer_settings(40, rng));
+  bench->offer_rate = 0.95;
+  bench->ready_rate = 0.85;
+  bench->enable();
+  bench->run_superframes(2, kWatchdog);
+  for (size_t i = 1; i < profiles.size(); i++) {
+    bench->load_profile(profiles[i]);
+    bench->run_superframes(2, kWatchdog);
+  }
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// Random short profiles, two superframes each, random alignment word and backpressure
+Result case_random_short(int count) {
+  czf::Rng rng(txtb::named_seed("seed_tx_random_short"));
+  auto pick = [&rng](int lo, int hi) { return lo + static_cast<int>(rng.next() % static_cast<uint64_t>(hi - lo + 1)); };
+  Result result;
+  for (int n = 0; n < count && result.pass; n++) {
+    ProfileShape shape;
+    shape.z = pick(16, 32);
+    int nb_max = std::min(16, txtb::kLineW / shape.z);
+    shape.nb = pick(8, nb_max);
+    shape.mb = pick(4, shape.nb / 2);
+    shape.max_col_weight = pick(1, 8);
+    shape.max_shift = pick(0, 1) == 1;
+    czf::Profile profile = txtb::make_profile(shape, rng);
+    int aw_len = std::min(pick(32, 128), profile.k() - 1);
+    std::string tag = "z" + std::to_string(shape.z) + "_mb" + std::to_string(shape.mb) + "_nb" +
+                      std::to_string(shape.nb);
+    Result one = run_profile("seed_tx_random_short_" + tag, profile, txtb::framer_settings(aw_len, rng), 2,
+                             0.5 + 0.1 * pick(0, 5), 0.5 + 0.1 * pick(0, 5));
+    if (!one.pass) result = {false, tag + ": " + one.detail};
+  }
+  return result;
+}
+
+// Stops and switches of a short profile while the source has run dry
+Result case_short_dry_source() {
+  czf::Rng rng(txtb::named_seed("seed_tx_short_dry_profile"));
+  ProfileShape shape{17, 4, 8, 4, false, false};
+  ProfileShape second_shape{16, 4, 12, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  czf::Profile second = txtb::make_profile(second_shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result) || !valid_or_fail(second, &result)) return result;
+  // An alignment word of 32 bits gives 512 payload bits per superframe, so the
+  // source runs dry exactly at a superframe end and no later superframe starts
+  czf::FramerSettings framer = txtb::framer_settings(32, rng);
+  const long superframe_payload = 8L * profile.k() - framer.aw_len;
+  for (int superframes = 1; superframes <= 3; superframes++) {
+    const long beats = (superframes * superframe_payload + txtb::kLineW - 1) / txtb::kLineW;
+    const long whole_bits = superframes * 8L * profile.n() / txtb::kLineW * txtb::kLineW;
+    for (int switching = 0; switching < 2; switching++) {
+      for (int delay = 0; delay < 12; delay++) {
+        std::string step = std::to_string(superframes) + " superframes, " + (switching ? "switch " : "stop ") +
+                           std::to_string(delay) + " cycles after the last whole beat";
+        auto bench = start_bench("seed_tx_short_dry_source", profile, framer);
+        bench->offer_limit = beats;
+        bench->enable();
+        while (bench->line_bits() < whole_bits && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+        for (int i = 0; i < delay; i++) bench->step();
+        if (switching) {
+          bench->load_profile(second);
+        } else {
+          bench->stop(2000);
+        }
+        bench->offer_limit = -1;
+        if (!switching) bench->enable();
+        bench->run_superframes(2, kWatchdog);
+        bench->stop(kWatchdog);
+        Result outcome = finish(*bench, Result());
+        if (!outcome.pass) {
+          outcome.detail = step + ": " + outcome.detail;
+          return outcome;
+        }
+      }
+    }
+  }
+  return result;
+}
+
+// Fixed n = 128 profile, the same one as in the top-level line rate case
+czf::Profile n128_profile() {
+  czf::Profile profile;
+  profile.z = 16;
+  profile.mb = 4;
+  profile.nb = 8;
+  profile.iter_limit = 8;
+  profile.offset = 1;
+  const std::vector<std::vector<czf::Entry>> rows = {{{0, 3}, {2, 11}, {4, 5}, {5, 0}},
+                                                     {{1, 7}, {3, 14}, {4, 0}, {5, 0}, {6, 0}},
+                                                     {{0, 9}, {3, 2}, {6, 0}, {7, 0}},
+                                                     {{1, 12}, {2, 6}, {4, 5}, {7, 0}}};
+  for (int r = 0; r < profile.mb; r++) {
+    profile.order[r] = r;
+    profile.weight[r] = static_cast<int>(rows[r].size());
+    for (size_t e = 0; e < rows[r].size(); e++) profile.entry[r][e] = rows[r][e];
+  }
+  return profile;
+}
+
+Result case_fixed_n128() {
+  czf::Rng rng(txtb::named_seed("seed_tx_fixed_n128_framer"));
+  Result result;
+  czf::Profile profile = n128_profile();
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench("seed_tx_fixed_n128", profile, txtb::framer_settings(48, rng));
+  double rate = measure_line_rate(*bench);
+  print_target(g_suite + "_line_rate_fixed_n128", rate);
+  return rate_result(*bench, result, rate);
+}
+
+const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false},
+                                                     {17, 7, 15, 8, false, true},
+                                                     {24, 4, 8, 4, false, false},
+                                                     {20, 5, 12, 4, false, false},
+                                                     {48, 5, 21, 8, false, false}};
 
 }  // namespace
 
@@ -493,6 +667,12 @@ int main(int argc, char** argv) {
         {"z20_mb8_rate", [] { return case_rate(20, 8, 24, "_mb8"); }},
         {"z17_mb8_rate", [] { return case_rate(17, 8, 32, "_mb8"); }},
         {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},
+        {"z17_n136_rate", [] { return case_rate(17, 4, 8, "_n136"); }},
+        {"z16_n192_rate", [] { return case_rate(16, 4, 12, "_n192"); }},
+        {"z24_n192_rate", [] { return case_rate(24, 4, 8, "_n192"); }},
+        {"z17_n255_rate", [] { return case_rate(17, 4, 15, "_n255"); }},
+        {"z17_n255_mb7_rate", [] { return case_rate(17, 7, 15, "_n255_mb7"); }},
+        {"z32_n256_rate", [] { return case_rate(32, 4, 8, "_n256"); }},
         {"aw_len_32", [] { return case_aw_len(32); }},
         {"aw_len_128", [] { return case_aw_len(128); }},
         {"row_weight_32", case_row_weight_32},
@@ -506,6 +686,12 @@ int main(int argc, char** argv) {
         {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesFull, 100); }},
         {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesFull, 100); }},
         {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesFull, 100); }},
+        {"fixed_n128_rate", case_fixed_n128},
+        {"short_sizes", case_short_sizes},
+        {"short_switch", case_short_switch},
+        {"short_dry_source", case_short_dry_source},
+        {"random_short", [] { return case_random_short(32); }},
+        {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
     };
   } else {
     cases = {
@@ -525,12 +711,29 @@ int main(int argc, char** argv) {
         {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesLayout, 100); }},
         {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesLayout, 100); }},
         {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesLayout, 100); }},
+        {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},
+        {"z17_n136_rate", [] { return case_rate(17, 4, 8, "_n136"); }},
+        {"z24_n192_rate", [] { return case_rate(24, 4, 8, "_n192"); }},
+        {"z17_n255_rate", [] { return case_rate(17, 4, 15, "_n255"); }},
+        {"short_sizes", case_short_sizes},
+        {"short_switch", case_short_switch},
+        {"short_dry_source", case_short_dry_source},
+        {"random_short", [] { return case_random_short(32); }},
+        {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
     };
+  }
+
+  // Run only the cases named by +case= arguments, when there are any
+  std::vector<std::string> only;
+  for (int i = 1; i < argc; i++) {
+    std::string arg = argv[i];
+    if (arg.rfind("+case=", 0) == 0) only.push_back(arg.substr(6));
   }
 
   int passed = 0;
   int failed = 0;
   for (const auto& [name, run] : cases) {
+    if (!only.empty() && std::find(only.begin(), only.end(), name) == only.end()) continue;
     context->errorCount(0);
     Result result;
     try {
