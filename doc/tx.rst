@@ -6,8 +6,10 @@ contains three modules in a row. ``czf_tx_framer`` decides what every line beat
 holds and fills in the systematic bits, ``czf_encoder`` computes the parity of
 each codeword, and ``czf_tx_gearbox`` places the parity next to the systematic
 bits and drives ``m_axis_txc``. Every stage handles one line beat per cycle, so
-the line is the only limit on the rate except for the small profiles listed
-under Known limitations.
+the line is the only limit on the rate. A profile whose codeword fits in one
+beat (``n`` of 256 or less) is a short profile. It takes a separate path
+through the encoder and the gearbox, described under Short codewords, because
+such a beat can end two codewords.
 
 Design
 ------
@@ -99,8 +101,9 @@ narrower, because a block that far into a beat must be short. The beat is
 collected in an accumulator and handed to the output register when the piece
 that ends it has been placed. The queue covers the latency from a piece to its
 parity. When the line starts, after a stop, a switch or a gap that emptied the
-queue, the gearbox waits until seven pieces are queued (or a parity bank is
-ready, or the framer has stopped) before it places the first one. The parity
+queue, the gearbox waits until seven pieces are queued (or a parity bank or a
+short result is ready, or the framer has stopped) before it places the first
+one. The parity
 of the first codeword is then ready when its beat reaches the gearbox, so the
 line does not pause at the first parity beat.
 
@@ -110,6 +113,73 @@ first one up and the head takes them from the last one down, so the placers
 from the ninth on are at least 64 bits wide. Because the whole run holds at
 least 64 bits, the two parts never need more than the 17 placers. Such a piece
 can only occur below Z = 64, and it takes one cycle there.
+
+Short codewords
+~~~~~~~~~~~~~~~
+
+A short profile has Z from 16 to 32, at most 16 column blocks, so at most 12
+systematic blocks (192 bits) and 8 base rows (128 parity bits). A beat then
+touches at most three codewords: the end of the oldest one not yet finished,
+a whole one and the start of the next. At most two of them end their
+systematic run in the beat.
+
+The framer gives a short profile one piece per beat, planned by
+``czf_tx_short_plan``. The framer keeps the start of the oldest unfinished
+codeword relative to the beat start, and the plan adds the registered
+offsets of the next two codewords' starts, systematic ends, parity ends and
+alignment word ends, and cuts up to three systematic runs from them. A third
+payload funnel fills the third run. The piece lists each codeword whose
+systematic run ends in the beat, with its start and its end. The superframe
+boundary can fall anywhere in the piece, and a stop, a switch or a cancelled
+superframe start cuts the piece there, as for a long profile.
+
+The short encoder ``czf_tx_short_encoder`` takes the pieces of a short profile
+and computes the parity of both listed codewords in parallel. Its six stages
+move together and stall only when the gearbox has not taken the oldest
+result. Every piece gives one result, even when it lists no codeword.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+     - Logic depth
+   * - S0
+     - Register the beat beside the one before it
+     - None
+   * - S1
+     - Extract each codeword's 192 systematic bits from the two beats
+     - 9 levels of 2:1 multiplexers
+   * - S2
+     - Cut 12 blocks of up to 32 bits at multiples of Z
+     - 8 levels of 2:1 multiplexers
+   * - S3
+     - Rotate every block by its shift in each of the 8 rows and add the 12
+       blocks of a row
+     - 5 levels of 2:1 multiplexers, an OR and a 4-level XOR tree
+   * - S4
+     - Form ``p``, rotate it by ``a`` and form every ``q_i`` from the row
+       prefix
+     - A 3-level XOR, 5 levels of 2:1 multiplexers and 2 XOR levels, or a
+       7-level XOR chain for the prefix
+   * - S5
+     - Pack ``p`` and the ``q_i`` into 128 bits in line order
+     - 7 levels of 2:1 multiplexers and a 3-level OR tree
+
+The shift table (8 rows by 13 columns) is built from the schedule broadcast
+like the column table, and the wrap amounts ``Z - s`` are registered from it.
+Each of the two codeword slots has 96 rotators of 32 bits.
+
+The gearbox places each listed codeword's packed parity at the end of its
+systematic run, in a window of two beats. The part that falls past the beat
+end is held and added to the next piece, which is always the next beat. The
+gearbox starts the line as soon as the first short result is ready. The
+placement is a 9-level shift of 128 bits, in parallel with the long placers.
+
+The plan of a short beat is a chain of about five 16-bit additions,
+comparisons and selections (start plus offset, clipping to the beat, the
+alignment word, the payload count and its running sums). Its depth has not
+been checked by synthesis.
 
 Interfaces
 ----------
@@ -178,7 +248,8 @@ Throughput
 The table gives the fraction of cycles with ``m_axis_txc_tvalid`` high over
 4,000 cycles, with payload offered every cycle and the line always ready, as
 measured by ``make test-tx``. The requirement is the interface specification's
-(line busy every cycle for every profile).
+(line busy every cycle for every profile), and a rate case fails when the line
+is idle in any cycle of the window.
 
 .. list-table::
    :header-rows: 1
@@ -265,8 +336,44 @@ measured by ``make test-tx``. The requirement is the interface specification's
      - 16
      - 4
      - 8
-     - 50.00 %
-     - 100 %, missed
+     - 100 %
+     - 100 %
+   * - Full size
+     - 17
+     - 4
+     - 8
+     - 100 %
+     - 100 %
+   * - Full size
+     - 16
+     - 4
+     - 12
+     - 100 %
+     - 100 %
+   * - Full size
+     - 24
+     - 4
+     - 8
+     - 100 %
+     - 100 %
+   * - Full size
+     - 17
+     - 4
+     - 15
+     - 100 %
+     - 100 %
+   * - Full size
+     - 17
+     - 7
+     - 15
+     - 100 %
+     - 100 %
+   * - Full size
+     - 32
+     - 4
+     - 8
+     - 100 %
+     - 100 %
    * - Layout
      - 17
      - 16
@@ -285,22 +392,47 @@ measured by ``make test-tx``. The requirement is the interface specification's
      - 24
      - 100 %
      - 100 %
+   * - Layout
+     - 16
+     - 4
+     - 8
+     - 100 %
+     - 100 %
+   * - Layout
+     - 17
+     - 4
+     - 8
+     - 100 %
+     - 100 %
+   * - Layout
+     - 24
+     - 4
+     - 8
+     - 100 %
+     - 100 %
+   * - Layout
+     - 17
+     - 4
+     - 15
+     - 100 %
+     - 100 %
 
-The default code measures 100 % in the same way, and so does every one of 24
-random profiles with Z from 32 to Z_MAX (``random_rates``, lowest value
-reported).
+The rows with ``nb`` * Z of 256 or less are short profiles (n = 128, 136,
+192, 255 and 256). The default code measures 100 % in the same way, and so do
+the fixed n = 128 profile (``fixed_n128_rate``) and every one of 24 random
+profiles with Z from 32 to Z_MAX (``random_rates``, lowest value reported).
 
 Known limitations
 -----------------
 
-* A codeword shorter than one beat gives at most one codeword per cycle, so
-  such a profile misses line rate (50 % at Z = 16, ``mb`` = 4, ``nb`` = 8). In
-  the layout build two runs share a piece only when the second starts late
-  enough in the beat, for the Z ranges given under Encoder. None of the other
-  profiles measured missed line rate.
-* The framer and the gearbox meet 533 MHz after synthesis at full size, with
+* In the layout build two runs of a long profile share a piece only when the
+  second starts late enough in the beat, for the Z ranges given under
+  Encoder. None of the profiles measured missed line rate.
+* The framer and the gearbox met 533 MHz after synthesis at full size, with
   a worst slack of 509 ps and 456 ps before placement (``make synth``, runs
-  ``czf_tx_framer`` and ``czf_tx_gearbox``). The encoder has not been timed.
+  ``czf_tx_framer`` and ``czf_tx_gearbox``), before the short path was added.
+  They have not been synthesized since, and the short encoder has never been
+  synthesized. The encoder has not been timed.
   Its control in E0 is the likely long path. The E3 input register holds
   every rotated block (16,384 flops at full size), which could be dropped if
   rotation and accumulation fit in one cycle.
@@ -316,7 +448,17 @@ cases below against the reference model. Every superframe on the line must
 equal ``tx_superframe`` of the model for its profile, alignment word and
 payload bits, and every codeword must pass ``syndrome_ok``. The superframe
 start marks, the zero padding after a stop and the absence of any extra line
-bits are checked as well. Each wait has a watchdog.
+bits are checked as well. Each wait has a watchdog. A rate case fails when the
+line is idle in any cycle of its window.
+
+A disable pulse can reach a superframe boundary while the framer waits for
+the first payload of the next superframe, and the stop then takes effect. The
+harness shows when the framer has taken a stop, and the testbench finishes
+such a stop, starts the side again and reports the number of these pulses.
+The layout build runs every case below except the default code, the fixed
+n = 128 profile and the rate cases of Z above 64 or of the small long
+profiles. Of the short rate cases it runs n = 128, 136, 192 at Z = 24 and 255
+with ``mb`` = 4. ``z36_rate`` runs in the layout build only.
 
 .. list-table::
    :header-rows: 1
@@ -333,8 +475,31 @@ bits are checked as well. Each wait has a watchdog.
        ``z24_k240_rate``
      - Line rate of small profiles whose beats hold two runs or parity of two
        codewords
-   * - ``z17_mb8_rate``, ``z16_n128_rate``
-     - Line rate of the small profiles listed under the known limitations
+   * - ``z17_mb8_rate``
+     - Line rate of a small long profile
+   * - ``z16_n128_rate``, ``z17_n136_rate``, ``z16_n192_rate``,
+       ``z24_n192_rate``, ``z17_n255_rate``, ``z17_n255_mb7_rate``,
+       ``z32_n256_rate``
+     - Line rate of short profiles (n = 128 to 256)
+   * - ``fixed_n128_rate``
+     - Line rate of the fixed n = 128 profile that the top-level line rate
+       case also uses
+   * - ``short_sizes``
+     - Ten short profiles with backpressure, three superframes each
+   * - ``short_switch``
+     - Six switches between short and long profiles under traffic, so that
+       short superframes start in mid-beat
+   * - ``short_dry_source``
+     - Stops and switches of a short profile 0 to 11 cycles after the last
+       whole beat, when the source has sent exactly one, two or three
+       superframes of payload. The alignment word of 32 bits makes each
+       superframe carry exactly two payload beats.
+   * - ``random_short``
+     - 32 random short profiles, two superframes each, random alignment word
+       length and backpressure
+   * - ``random_events_short``
+     - 100 random events as in ``random_events_a``, over four short profiles
+       and one long one
    * - ``aw_len_32``, ``aw_len_128``
      - Shortest and longest alignment word, random backpressure
    * - ``row_weight_32``
