@@ -196,8 +196,12 @@ Clearing ``TX_ENABLE`` takes effect at the next transmit superframe boundary:
 the current superframe is completed, which needs its payload, and the side
 then stops. Line bits after the end of that superframe in its last beat are
 zero. Payload bits left in a partly used payload beat are discarded. Setting
-``TX_ENABLE`` again before the boundary cancels the stop. ``STATUS.TX_IDLE``
-is high while the transmit side is stopped.
+``TX_ENABLE`` again before the boundary cancels the stop. The boundary also
+counts as reached while the side waits for the first payload of the next
+superframe and has formed none of that superframe's line bits. A clear of
+``TX_ENABLE`` in that wait stops the side at once, and setting it again
+afterwards starts a new superframe at bit 0 of a new line beat.
+``STATUS.TX_IDLE`` is high while the transmit side is stopped.
 
 Receive framer
 --------------
