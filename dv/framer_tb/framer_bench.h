@@ -183,15 +183,14 @@ class Bench {
   }
 
   void start(Line* line) {
-    if (!codeword_.empty() || !superframe_.empty()) fail("partial superframe left at the stop");
+    if (!superframe_.empty()) fail("partial superframe left at the stop");
     if (compare_ && !event_errors_.empty()) fail("superframe event without its superframe");
-    codeword_.clear();
     superframe_.clear();
+    run_open_ = false;
     expected_.clear();
     expected_cw_.clear();
     got_cw_.clear();
     event_errors_.clear();
-    next_index_ = 0;
     accepted_ = 0;
     dropped_at_start_ = 0;
     lock_beats_ = -1;
@@ -382,9 +381,8 @@ class Bench {
     model_.reset();
     expected_.clear();
     event_errors_.clear();
-    codeword_.clear();
     superframe_.clear();
-    next_index_ = 0;
+    run_open_ = false;
     next_tag_ = 0;
     starts_.clear();
     start_count_ = 0;
@@ -550,65 +548,68 @@ class Bench {
     }
   }
 
+  // A run of whole superframes starts at the marked LLR of a beat and ends at the marked LLR of a
+  // later beat, or at the end of the beat before the next run starts
   void take_beat() {
     int count = dut_->beat_count;
-    int index = dut_->beat_cw_index;
     bool first = dut_->beat_cw_start;
     bool last = dut_->beat_cw_last;
-    int n = profile_.n();
+    long frame = 8L * profile_.n();
 
     // Marks and sidebands
-    if (first != codeword_.empty()) fail("cw_start mark out of place");
-    if (index != next_index_) fail("cw_index " + std::to_string(index) + " where " + std::to_string(next_index_));
+    if (first && last) fail("run start and run end in one beat");
+    if (first && run_open_ && !superframe_.empty()) fail("run started inside a superframe");
+    if (!first && !run_open_) fail("beat delivered outside a run");
+    if (count < 1 || count > kBeat || (last && count == kBeat)) fail("count " + std::to_string(count) + " out of range");
+    if (!first && !last && count != kBeat) fail("count " + std::to_string(count) + " on a beat inside a run");
     int align = dut_->beat_align_len;
-    if (align != (index == 0 ? framer_.aw_len : 0)) fail("align_len wrong");
-    int remaining = n - static_cast<int>(codeword_.size());
-    int want = std::min(remaining, kBeat);
-    if (count != want) fail("count " + std::to_string(count) + " where " + std::to_string(want));
-    if (last != (remaining <= kBeat)) fail("cw_last mark out of place");
+    if (align != (first ? framer_.aw_len : 0)) fail("align_len wrong");
+    if (first) run_open_ = true;
 
     // The dispatcher clamps -16, so the comparison does too
-    for (int i = 0; i < std::min(count, remaining); i++) {
+    int from = first ? kBeat - count : 0;
+    int to = last ? count : kBeat;
+    for (int i = from; i < to; i++) {
       int bit = kLlrBits * i;
       uint64_t pair = dut_->beat_llr[bit / 32];
       if (bit / 32 + 1 < kBeat * kLlrBits / 32) pair |= static_cast<uint64_t>(dut_->beat_llr[bit / 32 + 1]) << 32;
       int value = static_cast<int>((pair >> (bit % 32)) & 0x1F);
       if (value >= 16) value -= 32;
-      codeword_.push_back(std::max(value, -15));
+      superframe_.push_back(std::max(value, -15));
     }
-    if (!last) return;
-
-    superframe_.insert(superframe_.end(), codeword_.begin(), codeword_.end());
-    codeword_.clear();
-    next_index_ = (index + 1) % 8;
-    if (index != 7) return;
-
-    // Whole superframe against the model
-    delivered_++;
-    if (!compare_) {
+    while (static_cast<long>(superframe_.size()) >= frame) compare_superframe(frame);
+    if (last) {
+      if (!superframe_.empty()) fail("run ended inside a superframe");
       superframe_.clear();
-      return;
+      run_open_ = false;
     }
+  }
+
+  // Whole superframe against the model
+  void compare_superframe(long frame) {
+    czf::Llrs got(superframe_.begin(), superframe_.begin() + frame);
+    superframe_.erase(superframe_.begin(), superframe_.begin() + frame);
+    delivered_++;
+    if (!compare_) return;
     if (expected_.empty()) {
       fail("superframe delivered that the model did not deliver");
-    } else {
-      const czf::RxSuperframe& want_sf = expected_.front();
-      if (want_sf.llr != superframe_) {
-        size_t at = 0;
-        while (at < superframe_.size() && superframe_[at] == want_sf.llr[at]) at++;
-        fail("superframe " + std::to_string(delivered_ - 1) + " differs at LLR " + std::to_string(at));
-      }
-      if (event_errors_.empty()) {
-        fail("superframe without its event");
-      } else {
-        if (event_errors_.front() != want_sf.aw_errors) {
-          fail("aw_errors " + std::to_string(event_errors_.front()) + " where " + std::to_string(want_sf.aw_errors));
-        }
-        event_errors_.pop_front();
-      }
-      expected_.pop_front();
+      return;
     }
-    superframe_.clear();
+    const czf::RxSuperframe& want_sf = expected_.front();
+    if (want_sf.llr != got) {
+      size_t at = 0;
+      while (at < got.size() && at < want_sf.llr.size() && got[at] == want_sf.llr[at]) at++;
+      fail("superframe " + std::to_string(delivered_ - 1) + " differs at LLR " + std::to_string(at));
+    }
+    if (event_errors_.empty()) {
+      fail("superframe without its event");
+    } else {
+      if (event_errors_.front() != want_sf.aw_errors) {
+        fail("aw_errors " + std::to_string(event_errors_.front()) + " where " + std::to_string(want_sf.aw_errors));
+      }
+      event_errors_.pop_front();
+    }
+    expected_.pop_front();
   }
 
   std::unique_ptr<Vczf_framer_harness> dut_;
@@ -647,9 +648,8 @@ class Bench {
   long lock_beats_ = -1;
   double gap_ = 0;
   double stall_ = 0;
-  std::vector<int> codeword_;
-  std::vector<int> superframe_;
-  int next_index_ = 0;
+  std::deque<int> superframe_;
+  bool run_open_ = false;
   long delivered_ = 0;
   long model_superframes_ = 0;
   long rtl_locks_ = 0;

@@ -438,12 +438,12 @@ void case_flush(Bench& bench, Tally& tally) {
 
 // Framer into the dispatcher, every committed codeword against the model
 void case_dispatch(Bench& bench, Tally& tally, const std::string& name, const czf::Profile& profile, long spread,
-                   long free_spread, long codewords, double min_rate) {
+                   long free_spread, long codewords, double min_rate, int skip = 99) {
   czf::FramerSettings framer = settings(64, 8, 2, 4, 0);
   bench.configure(profile, framer);
   bench.set_dispatch(true, spread, free_spread);
   Line line(profile, framer, seed_of("seed_" + name));
-  line.skip_bits(99);
+  line.skip_bits(skip);
   bench.start(&line);
   bool ok = bench.run_until([&] { return bench.dut()->rx_state == kLock; }, 400000);
   long cycles_start = bench.cycles();
@@ -457,12 +457,15 @@ void case_dispatch(Bench& bench, Tally& tally, const std::string& name, const cz
   ok = ok && bench.dut()->dispatch_idle;
   char detail[200];
   std::snprintf(detail, sizeof detail,
-                "%ld codewords of Z = %d, nb = %d matched, %ld core choices checked, %.3f line beats per cycle", matched,
+                "%ld codewords of Z = %d, nb = %d matched, %ld core choices checked, %.4f line beats per cycle", matched,
                 profile.z, profile.nb, bench.choices(), rate);
   bench.set_dispatch(false, 100, 20);
-  // The realigner spends one extra cycle per codeword when n is not a multiple of 256
-  double bound = profile.n() / 256.0 / std::ceil(profile.n() / 256.0);
-  if (rate < min_rate * bound) bench.fail("line rate below " + std::to_string(min_rate * bound));
+  if (min_rate > 0) {
+    bool met = rate >= min_rate;
+    std::printf("TARGET rx_input_%s: measured %.4f line beats per cycle (requirement %.3f) %s\n", name.c_str(), rate,
+                min_rate, met ? "PASS" : "MISS");
+    if (!met) bench.fail("line rate below " + std::to_string(min_rate));
+  }
   report(tally, bench, name, ok, detail);
 }
 
@@ -497,11 +500,13 @@ int main(int argc, char** argv) {
     case_dispatch(bench, tally, "dispatch_z17", geometry(17, 4, 12), 400, 40, 400, 0);
     case_dispatch(bench, tally, "dispatch_z17_tail", geometry(17, 4, 16), 300, 30, 400, 0);
     // Fast cores leave the rate to the receive path
-    case_dispatch(bench, tally, "rate_z128", geometry(128, 4, 16), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z64", geometry(64, 4, 16), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z32", geometry(32, 4, 24), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z100", geometry(100, 6, 20), 4, 4, 400, 0.99);
-    case_dispatch(bench, tally, "rate_z60_tail", geometry(60, 4, 13), 4, 4, 400, 0.99);
+    case_dispatch(bench, tally, "rate_z128", geometry(128, 4, 16), 4, 4, 400, 1.0);
+    case_dispatch(bench, tally, "rate_z64", geometry(64, 4, 16), 4, 4, 400, 1.0);
+    case_dispatch(bench, tally, "rate_z32", geometry(32, 4, 24), 4, 4, 400, 1.0);
+    case_dispatch(bench, tally, "rate_z100", geometry(100, 6, 20), 4, 4, 400, 1.0);
+    case_dispatch(bench, tally, "rate_z60_tail", geometry(60, 4, 13), 4, 4, 400, 1.0);
+    // Measured only, the two-beat window costs a cycle per superframe at this offset
+    case_dispatch(bench, tally, "rate_z40_window", geometry(40, 4, 20), 4, 4, 400, 0.0, 96);
     case_dispatch(bench, tally, "rate_z17", geometry(17, 4, 12), 4, 4, 400, 0.0);
   }
   if (selected("ber")) case_ber(bench, tally, 1000);

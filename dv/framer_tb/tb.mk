@@ -10,7 +10,7 @@ FRAMER_TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 $(FRAMER_TB_BIN): $(FRAMER_TB_RTL) $(FRAMER_TB_SOURCES) $(FRAMER_TB_DIR)/framer_bench.h $(MODEL_HDRS) rtl/rx.f
 	@mkdir -p $(FRAMER_TB_BUILD)
-	$(VERILATOR) --cc --exe --build -j 4 --top-module $(FRAMER_TB_TOP) --assert \
+	$(VERILATOR) --cc --exe --build -j 3 --top-module $(FRAMER_TB_TOP) --assert \
 		--x-assign unique --x-initial unique -Wno-fatal \
 		-CFLAGS "-std=c++17 -O2 -I$(abspath $(MODEL_DIR))" \
 		-Mdir $(FRAMER_TB_BUILD) -o Vframer_tb $(FRAMER_TB_RTL) $(abspath $(FRAMER_TB_SOURCES)) \

@@ -31,8 +31,8 @@ module czf_dispatch
   localparam int unsigned CORES = CFG.NUM_CORES;
   localparam int unsigned CORE_W = (CORES > 1) ? $clog2(CORES) : 1;
   localparam int unsigned TAG_W = CFG.TAG_W;
-  localparam int unsigned MULT_W = $clog2(LANES * CFG.Z_MAX + 1);
-  localparam int unsigned ROOM_W = LINE_OFFSET_W + 1;
+  localparam int unsigned MULT_W = $clog2(LANES * CFG.Z_MAX + CFG.LINE_W);
+  localparam int unsigned PLACE_W = LINE_OFFSET_W + 1;
   localparam int unsigned STEP_W = $clog2(LANES + 1);
   localparam int unsigned POOL = 1 << CORE_W;
 
@@ -47,8 +47,8 @@ module czf_dispatch
     logic cw_end;
     logic [LANES-1:0] lane_enable;
     logic [LANES-1:0][WORD_W-1:0] lane_address;
-    logic [LANES-1:0][LINE_OFFSET_W-1:0] lane_offset;
-    logic [ROOM_W-1:0] next_room;
+    logic [LANES-1:0][PLACE_W-1:0] lane_offset;
+    logic [LINE_OFFSET_W-1:0] next_position;
     logic [NB_W-1:0] next_left;
     logic [NB_W-1:0] next_block;
   } plan_t;
@@ -65,28 +65,34 @@ module czf_dispatch
   llr_beat_t back_llr;
   logic front_valid;
   logic back_valid;
-  logic [CW_INDEX_W-1:0] front_cw_index;
   logic [AW_LEN_W-1:0] front_align_len;
+  logic [LINE_COUNT_W-1:0] front_count;
   logic front_cw_start;
   logic front_cw_last;
-  logic [CW_INDEX_W-1:0] back_cw_index;
   logic [AW_LEN_W-1:0] back_align_len;
+  logic [LINE_COUNT_W-1:0] back_count;
   logic back_cw_start;
   logic back_cw_last;
   llr_beat_t in_llr;
   logic take;
   logic pop;
   logic pop_both;
+  logic run_end;
 
   // Plan
   plan_t plan_now;
   plan_t plan_next;
   plan_t plan_init;
-  logic [ROOM_W-1:0] src_room;
+  logic [LINE_OFFSET_W-1:0] src_position;
   logic [NB_W-1:0] src_left;
   logic [NB_W-1:0] src_block;
   plan_t plan_after;
+  logic reload_wanted;
   logic reload;
+  logic [LINE_OFFSET_W-1:0] run_position;
+  logic [LINE_OFFSET_W-1:0] plan_source;
+  logic [1:0] reload_age;
+  logic run_ready;
 
   // Codeword and core choice
   logic active;
@@ -95,6 +101,10 @@ module czf_dispatch
   logic [TAG_W-1:0] cur_tag;
   logic [CW_INDEX_W-1:0] cur_cw_index;
   logic [AW_LEN_W-1:0] cur_align_len;
+  logic [CW_INDEX_W-1:0] next_cw_index;
+  logic [AW_LEN_W-1:0] run_align_len;
+  logic [CW_INDEX_W-1:0] start_cw_index;
+  logic [AW_LEN_W-1:0] start_align_len;
   logic [CORES-1:0] claimed;
   logic [CORES-1:0] taken;
   logic [CORES-1:0] usable;
@@ -110,20 +120,21 @@ module czf_dispatch
   logic [CORE_W-1:0] write_core;
   logic [LANES-1:0][CFG.Z_MAX-1:0][LLR_W-1:0] lane_llr;
 
-  // A step writes the blocks that start in the first beat, eight at most. The state is the room
-  // left in that beat and the blocks left in the codeword, and every candidate stop is evaluated in
-  // parallel, so the path is one compare, a one-hot select and one subtract.
-  function automatic plan_t plan_of(
-      input logic [ROOM_W-1:0] room, input logic [NB_W-1:0] left, input logic [NB_W-1:0] block,
-      input logic [LANES:0][MULT_W-1:0] multiples, input logic [NB_W-1:0] nb);
+  // A step writes the blocks of one codeword that lie whole in the two beats, eight at most. The
+  // state is the position of the next block in the first beat and the blocks left in the codeword,
+  // and every candidate stop is evaluated in parallel, so the path is one add, one compare and a
+  // one-hot select.
+  function automatic plan_t plan_of(input logic [LINE_OFFSET_W-1:0] position,
+                                    input logic [NB_W-1:0] left, input logic [NB_W-1:0] block,
+                                    input logic [LANES:0][MULT_W-1:0] multiples,
+                                    input logic [NB_W-1:0] nb);
     plan_t plan;
-    logic [LANES:0] starts;
-    logic [LANES:0] ends;
+    logic [LANES:0][MULT_W-1:0] place;
+    logic [LANES:0] fits;
     logic [LANES:0] in_cw;
     logic [LANES:0] take_block;
     logic [LANES:0] stop;
-    logic [LANES:0][MULT_W-1:0] remain;
-    logic [MULT_W-1:0] room_left;
+    logic [MULT_W-1:0] reach;
     logic [STEP_W-1:0] count;
     logic [LANE_W-1:0] slot;
     logic [NB_W-1:0] lane_block;
@@ -132,38 +143,36 @@ module czf_dispatch
 
     // Candidate stops
     for (int k = 0; k <= LANES; k++) begin
-      starts[k] = multiples[k] < MULT_W'(room);
-      ends[k] = multiples[k] <= MULT_W'(room);
+      place[k] = MULT_W'(position) + multiples[k];
+      fits[k]  = place[k] <= MULT_W'(2 * LINE_W);
       in_cw[k] = NB_W'(k) < left;
-      remain[k] = MULT_W'(room) - multiples[k];
-      take_block[k] = (k < LANES) && starts[k] && in_cw[k];
+    end
+    for (int k = 0; k <= LANES; k++) begin
+      take_block[k] = (k < LANES) && in_cw[k] && fits[(k<LANES)?k+1 : LANES];
     end
 
     // First block not taken
     count = '0;
-    room_left = '0;
+    reach = '0;
     for (int k = 0; k <= LANES; k++) begin
       stop[k] = ((k == 0) || take_block[(k>0)?k-1 : 0]) && !take_block[k];
       if (stop[k]) begin
         count = count | STEP_W'(k);
-        room_left = room_left | remain[k];
+        reach = reach | place[k];
       end
     end
     plan.cw_end = |(stop & ~in_cw);
-    plan.advance = plan.cw_end || |(stop & ~starts);
-    plan.span = |(stop & ~ends);
-
-    // A codeword tail shorter than a block holds no block start, so it goes with the last step
-    plan.advance_both = plan.cw_end && plan.span;
+    plan.span = reach > MULT_W'(LINE_W);
+    plan.advance = reach >= MULT_W'(LINE_W);
+    plan.advance_both = reach == MULT_W'(2 * LINE_W);
     plan.first = (block == '0);
+    plan.next_position = reach[LINE_OFFSET_W-1:0];
 
-    // State after the step
+    // Blocks after the step, with the next codeword right behind this one
     if (plan.cw_end) begin
-      plan.next_room  = ROOM_W'(LINE_W);
       plan.next_left  = nb;
       plan.next_block = '0;
     end else begin
-      plan.next_room  = plan.advance ? ROOM_W'(room_left + MULT_W'(LINE_W)) : ROOM_W'(room_left);
       plan.next_left  = left - NB_W'(count);
       plan.next_block = block + NB_W'(count);
     end
@@ -175,7 +184,7 @@ module czf_dispatch
       lane_block = block + NB_W'(slot);
       plan.lane_enable[l] = lane_take[slot];
       plan.lane_address[l] = WORD_W'(lane_block >> LANE_W);
-      plan.lane_offset[l] = LINE_OFFSET_W'(multiples[slot]) - LINE_OFFSET_W'(room);
+      plan.lane_offset[l] = place[slot][PLACE_W-1:0];
     end
     return plan;
   endfunction
@@ -238,15 +247,19 @@ module czf_dispatch
   // Step when the window holds the step's blocks and a core is ready
   assign write_core = plan_now.first ? chosen : active_core;
   assign start_ok = chosen_valid && !claimed[chosen] && core_status[chosen].ibuf_free
-      && (plan_settle == '1);
+      && (plan_settle == '1) && (!front_cw_start || run_ready);
   assign step_owner = plan_now.first ? (!active && start_ok) : active;
   assign fire = front_valid && (!plan_now.span || back_valid) && step_owner;
   assign start = fire && plan_now.first;
-  assign pop = fire && plan_now.advance;
-  assign pop_both = fire && plan_now.advance_both;
+
+  // A run ends with the codeword that ends at the marked position, and the rest of that beat goes
+  assign run_end = plan_now.cw_end && (plan_now.span
+      ? (back_cw_last && (back_count == LINE_COUNT_W'(plan_now.next_position)))
+      : (front_cw_last && (front_count == LINE_COUNT_W'(plan_now.next_position))));
+  assign pop = fire && (plan_now.advance || run_end);
+  assign pop_both = fire && (plan_now.advance_both || (run_end && plan_now.span));
   assign beat_ready = !back_valid || pop;
   assign take = beat_valid && beat_ready;
-  assign reload = !active && !front_valid;
 
   // Beat window
   always_ff @(posedge clk or negedge rst_n) begin
@@ -270,60 +283,102 @@ module czf_dispatch
     if (pop_both) begin
       if (take) begin
         front_llr <= in_llr;
-        front_cw_index <= beat.cw_index;
         front_align_len <= beat.align_len;
-        front_cw_start <= beat.cw_start;
+        front_count <= beat.count;
         front_cw_last <= beat.cw_last;
       end
     end else if (pop || !front_valid) begin
       if (back_valid) begin
         front_llr <= back_llr;
-        front_cw_index <= back_cw_index;
         front_align_len <= back_align_len;
-        front_cw_start <= back_cw_start;
+        front_count <= back_count;
         front_cw_last <= back_cw_last;
         if (take) begin
           back_llr <= in_llr;
-          back_cw_index <= beat.cw_index;
           back_align_len <= beat.align_len;
-          back_cw_start <= beat.cw_start;
+          back_count <= beat.count;
           back_cw_last <= beat.cw_last;
         end
       end else if (take) begin
         front_llr <= in_llr;
-        front_cw_index <= beat.cw_index;
         front_align_len <= beat.align_len;
-        front_cw_start <= beat.cw_start;
+        front_count <= beat.count;
         front_cw_last <= beat.cw_last;
       end
     end else if (take) begin
       back_llr <= in_llr;
-      back_cw_index <= beat.cw_index;
       back_align_len <= beat.align_len;
-      back_cw_start <= beat.cw_start;
+      back_count <= beat.count;
       back_cw_last <= beat.cw_last;
     end
   end
 
-  // Plan the next steps, and restart from block 0 while idle
-  assign plan_init  = plan_of(ROOM_W'(LINE_W), profile_nb, '0, multiple, profile_nb);
-  assign src_room   = reload ? plan_now.next_room : plan_next.next_room;
-  assign src_left   = reload ? plan_now.next_left : plan_next.next_left;
-  assign src_block  = reload ? plan_now.next_block : plan_next.next_block;
-  assign plan_after = plan_of(src_room, src_left, src_block, multiple, profile_nb);
+  // Run start marks, cleared once the run has started
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      front_cw_start <= 1'b0;
+      back_cw_start  <= 1'b0;
+    end else begin
+      if (pop_both) begin
+        front_cw_start <= take && beat.cw_start;
+        back_cw_start  <= 1'b0;
+      end else if (pop || !front_valid) begin
+        front_cw_start <= back_valid ? back_cw_start : (take && beat.cw_start);
+        back_cw_start  <= back_valid && take && beat.cw_start;
+      end else begin
+        if (start) front_cw_start <= 1'b0;
+        if (!back_valid) back_cw_start <= take && beat.cw_start;
+      end
+    end
+  end
+
+  // Restart the plan between codewords when the window is empty or holds a new run, from the
+  // run's first position
+  assign reload_wanted = !active && (!front_valid || front_cw_start);
+  assign reload = reload_wanted && !fire;
+  always_comb begin
+    run_position = '0;
+    if (front_valid) begin
+      if (front_cw_start) run_position = LINE_OFFSET_W'(LINE_COUNT_W'(LINE_W) - front_count);
+    end else if (beat_valid && beat.cw_start) begin
+      run_position = LINE_OFFSET_W'(LINE_COUNT_W'(LINE_W) - beat.count);
+    end
+  end
+
+  // Plan the next steps
+  assign plan_init = plan_of(run_position, profile_nb, '0, multiple, profile_nb);
+  assign src_position = reload ? plan_now.next_position : plan_next.next_position;
+  assign src_left = reload ? plan_now.next_left : plan_next.next_left;
+  assign src_block = reload ? plan_now.next_block : plan_next.next_block;
+  assign plan_after = plan_of(src_position, src_left, src_block, multiple, profile_nb);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       plan_now  <= '0;
       plan_next <= '0;
-    end else if (reload) begin
-      plan_now  <= plan_init;
-      plan_next <= plan_after;
     end else if (fire) begin
       plan_now  <= plan_next;
       plan_next <= plan_after;
+    end else if (reload) begin
+      plan_now  <= plan_init;
+      plan_next <= plan_after;
     end
   end
+
+  // Both plans hold the run's position after two reloads from it
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      plan_source <= '0;
+      reload_age  <= '0;
+    end else begin
+      if (reload) plan_source <= run_position;
+      if (!reload) reload_age <= '0;
+      else if (run_position != plan_source) reload_age <= 2'd1;
+      else if (reload_age != 2'd2) reload_age <= reload_age + 1'b1;
+    end
+  end
+
+  assign run_ready = (reload_age == 2'd2) && (run_position == plan_source);
 
   // Cut the blocks out of the window, one shifter per lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -331,7 +386,7 @@ module czf_dispatch
         .IN_N(2 * LINE_W),
         .OUT_N(CFG.Z_MAX),
         .ELEM_W(LLR_W),
-        .SHIFT_W(LINE_OFFSET_W)
+        .SHIFT_W(PLACE_W)
     ) u_funnel (
         .data_in({back_llr, front_llr}),
         .shift(plan_now.lane_offset[lane]),
@@ -372,6 +427,8 @@ module czf_dispatch
       cur_tag <= '0;
       cur_cw_index <= '0;
       cur_align_len <= '0;
+      next_cw_index <= '0;
+      run_align_len <= '0;
       ibuf_desc <= '0;
     end else begin
       if (fire) active <= !plan_now.cw_end;
@@ -379,20 +436,30 @@ module czf_dispatch
         active_core <= chosen;
         tag_next <= tag_next + 1'b1;
         cur_tag <= tag_next;
-        cur_cw_index <= front_cw_index;
-        cur_align_len <= front_align_len;
+        cur_cw_index <= start_cw_index;
+        cur_align_len <= start_align_len;
+        next_cw_index <= start_cw_index + 1'b1;
+        if (front_cw_start) run_align_len <= front_align_len;
       end
       if (fire && plan_now.cw_end) begin
         ibuf_desc <= '0;
         ibuf_desc.tag <= start ? tag_next : cur_tag;
-        ibuf_desc.cw_index <= start ? front_cw_index : cur_cw_index;
-        ibuf_desc.align_len <= start ? front_align_len : cur_align_len;
+        ibuf_desc.cw_index <= start ? start_cw_index : cur_cw_index;
+        ibuf_desc.align_len <= start ? start_align_len : cur_align_len;
         ibuf_desc.z <= profile_z;
         ibuf_desc.nb <= profile_nb;
         ibuf_desc.kb <= profile_kb;
       end
       claimed <= (claimed & ~ibuf_commit) | taken;
     end
+  end
+
+  // Count codewords from the start of each run, codeword 0 carrying the alignment length
+  assign start_cw_index = front_cw_start ? '0 : next_cw_index;
+  always_comb begin
+    start_align_len = '0;
+    if (front_cw_start) start_align_len = front_align_len;
+    else if (next_cw_index == '0) start_align_len = run_align_len;
   end
 
   // Choose an idle core with a free buffer first, then the busy core decoding the oldest
@@ -435,7 +502,7 @@ module czf_dispatch
 
   // Fields the dispatcher does not use
   logic unused_fields;
-  assign unused_fields = ^{beat.count, rx_hdr.mb, rx_hdr.iter_limit, rx_hdr.offset, rx_hdr.order,
+  assign unused_fields = ^{beat.cw_index, rx_hdr.mb, rx_hdr.iter_limit, rx_hdr.offset, rx_hdr.order,
                            rx_hdr.weight};
 
 `ifndef SYNTHESIS
@@ -479,12 +546,16 @@ module czf_dispatch
       ibuf_commit != '0 |-> (ibuf_commit & ibuf_wr_valid) != '0)
   else $error("czf_dispatch: commit without the last write");
 
-  // Beat marks agree with the plan
-  assert property (@(posedge clk) disable iff (!rst_n) start |-> front_cw_start)
-  else $error("czf_dispatch: codeword start off the beat mark");
-  assert property (@(posedge clk) disable iff (!rst_n)
-      fire && plan_now.cw_end |-> (plan_now.advance_both ? back_cw_last : front_cw_last))
-  else $error("czf_dispatch: codeword end off the beat mark");
+  // Runs start and end where the beat marks say
+  assert property (@(posedge clk) disable iff (!rst_n) front_valid && front_cw_start |-> !active)
+  else $error("czf_dispatch: run started inside a codeword");
+  assert property (@(posedge clk) disable iff (!rst_n) fire && front_cw_start |-> start)
+  else $error("czf_dispatch: run start mark passed without a codeword start");
+  assert property (@(posedge clk) disable iff (!rst_n) fire && run_end |->
+      (start ? start_cw_index : cur_cw_index) == CW_INDEX_W'(CW_PER_SF - 1))
+  else $error("czf_dispatch: run ended inside a superframe");
+  assert property (@(posedge clk) disable iff (!rst_n) fire && plan_now.span |-> !back_cw_start)
+  else $error("czf_dispatch: codeword ran past the end of its run");
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Receive realigner
+// Receive delivery marks and alignment pinning
 
 module czf_rx_align
   import czf_pkg::*;
@@ -6,25 +6,25 @@ module czf_rx_align
     parameter czf_cfg_t CFG = CZF_CFG,
     parameter type beat_t = czf_rx_beat_t,
     localparam int unsigned DIST_W = $clog2(AW_MAX + 1),
-    localparam int unsigned CW_BEATS_W = $clog2(CFG.NB_MAX * CFG.Z_MAX / CFG.LINE_W + 1)
+    localparam int unsigned SF_BEATS_W = CW_BITS_W + $clog2(CW_PER_SF) - LINE_OFFSET_W + 1,
+    localparam int unsigned PIN_W = CFG.LINE_W + AW_MAX - 1
 ) (
     input logic clk,
     input logic rst_n,
 
-    input logic [  CW_BEATS_W-1:0] cw_beats,
-    input logic [LINE_COUNT_W-1:0] last_count,
-    input logic [    AW_LEN_W-1:0] aw_len,
-    input logic [      AW_MAX-1:0] aw_word,
-    input logic [      AW_MAX-1:0] aw_mask,
+    input logic [   SF_BEATS_W-1:0] sf_beats,
+    input logic [LINE_OFFSET_W-1:0] sf_rem,
+    input logic [     AW_LEN_W-1:0] aw_len,
 
     input  logic                                    current_valid,
     input  logic [   CFG.LINE_W-1:0][CFG.LLR_W-1:0] current_llr,
+    input  logic                                    current_check,
     input  logic                                    current_deliver,
     input  logic                                    current_deferred,
     input  logic [LINE_OFFSET_W-1:0]                current_offset,
     input  logic [       DIST_W-1:0]                current_errors,
-    input  logic                                    next_valid,
-    input  logic [   CFG.LINE_W-1:0][CFG.LLR_W-1:0] next_llr,
+    input  logic [        PIN_W-1:0]                current_pin_mask,
+    input  logic [        PIN_W-1:0]                current_pin_word,
     output logic                                    consume,
 
     output logic  out_valid,
@@ -39,145 +39,131 @@ module czf_rx_align
 
   localparam int unsigned LINE_W = CFG.LINE_W;
   localparam int unsigned LLR_W = CFG.LLR_W;
-  localparam int unsigned END_W = LINE_OFFSET_W + 1;
+  localparam int unsigned CARRY_W = AW_MAX - 1;
   localparam logic [LLR_W-1:0] PIN_ZERO = LLR_W'(LLR_PIN);
   localparam logic [LLR_W-1:0] PIN_ONE = LLR_W'(-LLR_PIN);
 
-  logic [LINE_OFFSET_W-1:0] offset;
-  logic [END_W-1:0] end_offset;
-  logic [CW_INDEX_W-1:0] cw_index;
-  logic [CW_BEATS_W-1:0] beats_left;
-  logic cw_first;
+  logic [CARRY_W-1:0] carry_mask;
+  logic [CARRY_W-1:0] carry_word;
+  logic [SF_BEATS_W-1:0] sf_count;
   logic [AW_LEN_W-1:0] start_errors;
 
-  logic needs_next;
-  logic fire;
+  logic starting;
+  logic continuing;
+  logic plain;
+  logic ending;
   logic drop;
-  logic load;
-  logic cw_done;
-  logic sf_done;
-  logic [LINE_COUNT_W-1:0] count;
-  logic [LINE_COUNT_W-1:0] first_count;
-  logic [LINE_COUNT_W-1:0] next_count;
-  logic [LINE_OFFSET_W-1:0] next_offset;
-  logic [LINE_W-1:0][LLR_W-1:0] shifted;
+  logic head;
+  logic fire;
+  logic sf_last;
+  logic [LINE_OFFSET_W:0] end_sum;
+  logic [SF_BEATS_W-1:0] start_count;
+  logic [LINE_W-1:0] pin_mask;
+  logic [LINE_W-1:0] pin_word;
 
-  // Beat schedule
-  assign count = (beats_left == CW_BEATS_W'(1)) ? last_count : LINE_COUNT_W'(LINE_W);
-  assign first_count = (cw_beats == CW_BEATS_W'(1)) ? last_count : LINE_COUNT_W'(LINE_W);
-  assign needs_next = end_offset[END_W-1] && (end_offset[END_W-2:0] != '0);
-  assign cw_done = (beats_left == CW_BEATS_W'(1));
-  assign sf_done = cw_done && (cw_index == CW_INDEX_W'(CW_PER_SF - 1));
-  assign next_offset = end_offset[END_W-2:0];
-  assign next_count = !cw_done
-      ? ((beats_left == CW_BEATS_W'(2)) ? last_count : LINE_COUNT_W'(LINE_W))
-      : first_count;
+  // Classify the beat at the output stage
+  assign starting = current_valid && current_deliver && (!active || pending);
+  assign continuing = current_valid && active && !pending && current_check && current_deliver;
+  assign plain = current_valid && active && !pending && !current_check;
+  assign ending = current_valid && active && !pending && current_check && !current_deliver;
+  assign drop = current_valid && !current_deliver && !current_deferred && (!active || pending);
+  assign head = ending && (current_offset != '0);
 
-  // Handshake with the beat pipeline
-  assign fire = active && current_valid && (next_valid || !needs_next) && out_ready
-      && (!pending || current_deliver);
-  assign load = !active && current_valid && current_deliver;
-  assign drop = current_valid && !current_deferred && !current_deliver && (!active || pending);
-  assign consume = (fire && end_offset[END_W-1]) || drop;
+  // Hand the beat on, and keep a parked boundary beat for its decision
+  assign fire = (starting || continuing || plain || head) && out_ready;
+  assign consume = (fire && !(ending && current_deferred)) || drop
+      || (ending && !head && !current_deferred);
+
+  // Beats after the start beat up to the one that holds the superframe's last LLR
+  assign end_sum = {1'b0, current_offset} + {1'b0, sf_rem};
+  assign start_count = sf_beats + SF_BEATS_W'(end_sum > (LINE_OFFSET_W + 1)'(LINE_W))
+      - SF_BEATS_W'(end_sum == '0);
+  assign sf_last = (sf_count == SF_BEATS_W'(1));
 
   // Delivery state
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       active <= 1'b0;
       pending <= 1'b0;
-      offset <= '0;
-      end_offset <= '0;
-      cw_index <= '0;
-      beats_left <= '0;
-      cw_first <= 1'b0;
+      carry_mask <= '0;
+      carry_word <= '0;
+      sf_count <= '0;
+      start_errors <= '0;
       superframe <= 1'b0;
       aw_errors <= '0;
-      start_errors <= '0;
     end else begin
-      superframe <= fire && sf_done;
-      if (fire && pending) start_errors <= AW_LEN_W'(current_errors);
-      if (fire && sf_done) aw_errors <= pending ? AW_LEN_W'(current_errors) : start_errors;
+      superframe <= fire && !starting && sf_last;
+      if (fire && !starting && sf_last) aw_errors <= start_errors;
+      if (fire) begin
+        carry_mask <= '0;
+        carry_word <= '0;
+        sf_count   <= sf_count - 1'b1;
+      end
 
-      if (load) begin
+      if (fire && (starting || continuing)) begin
         active <= 1'b1;
+        pending <= 1'b0;
+        carry_mask <= current_pin_mask[PIN_W-1:LINE_W];
+        carry_word <= current_pin_word[PIN_W-1:LINE_W];
+        sf_count <= start_count;
+        start_errors <= AW_LEN_W'(current_errors);
+      end else if (ending && current_deferred && (fire || !head)) begin
         pending <= 1'b1;
-        offset <= current_offset;
-        end_offset <= END_W'(current_offset) + END_W'(first_count);
-        cw_index <= '0;
-        beats_left <= cw_beats;
-        cw_first <= 1'b1;
-      end else if (drop) begin
+      end else if ((ending && !current_deferred && (fire || !head)) || drop) begin
         active  <= 1'b0;
         pending <= 1'b0;
-      end else if (fire) begin
-        pending <= sf_done;
-        offset <= next_offset;
-        end_offset <= END_W'(next_offset) + END_W'(next_count);
-        cw_first <= cw_done;
-        if (cw_done) begin
-          cw_index   <= cw_index + 1'b1;
-          beats_left <= cw_beats;
-        end else begin
-          beats_left <= beats_left - 1'b1;
-        end
-      end else if (pending) begin
-        // Reload the length while waiting, because a profile switch can change it
-        beats_left <= cw_beats;
-        end_offset <= END_W'(offset) + END_W'(first_count);
       end
     end
   end
 
-  // Realign to the codeword start
-  czf_rx_funnel #(
-      .IN_N(2 * LINE_W),
-      .OUT_N(LINE_W),
-      .ELEM_W(LLR_W),
-      .SHIFT_W(LINE_OFFSET_W)
-  ) u_funnel (
-      .data_in({next_llr, current_llr}),
-      .shift(offset),
-      .data_out(shifted)
-  );
+  // Pin the alignment positions of each delivered superframe
+  always_comb begin
+    pin_mask = '0;
+    pin_word = '0;
+    pin_mask[CARRY_W-1:0] = carry_mask;
+    pin_word[CARRY_W-1:0] = carry_word;
+    if (starting || continuing) begin
+      pin_mask = pin_mask | current_pin_mask[LINE_W-1:0];
+      pin_word = pin_word | current_pin_word[LINE_W-1:0];
+    end
+  end
 
-  // Pin the alignment bits and mark the codeword
   always_comb begin
     out_beat = '0;
-    out_beat.llr = shifted;
-    if (cw_first && (cw_index == '0)) begin
-      for (int i = 0; i < AW_MAX; i++) begin
-        if (aw_mask[i]) out_beat.llr[i] = aw_word[i] ? PIN_ONE : PIN_ZERO;
-      end
+    for (int i = 0; i < LINE_W; i++) begin
+      out_beat.llr[i] = pin_mask[i] ? (pin_word[i] ? PIN_ONE : PIN_ZERO) : current_llr[i];
     end
-    out_beat.count = count;
-    out_beat.cw_start = cw_first;
-    out_beat.cw_last = cw_done;
-    out_beat.cw_index = cw_index;
-    out_beat.align_len = (cw_index == '0) ? aw_len : '0;
+    out_beat.cw_start = starting;
+    out_beat.cw_last  = ending;
+    if (starting) out_beat.count = LINE_COUNT_W'(LINE_W) - LINE_COUNT_W'(current_offset);
+    else if (ending) out_beat.count = LINE_COUNT_W'(current_offset);
+    else out_beat.count = LINE_COUNT_W'(LINE_W);
+    out_beat.align_len = starting ? aw_len : '0;
   end
 
   assign out_valid = fire;
 
 `ifndef SYNTHESIS
-  logic expect_start;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) expect_start <= 1'b1;
-    else if (fire) expect_start <= cw_done;
-  end
-
-  // Superframe boundaries agree with the lock check
+  // Only a check beat decides delivery
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && pending && current_valid && current_deliver |-> current_offset == offset)
-  else $error("czf_rx_align: superframe start differs from the checked position");
+      current_valid && (current_deliver || current_deferred) |-> current_check)
+  else $error("czf_rx_align: delivery decision on a beat without a check");
 
-  // Codewords follow each other whole
-  assert property (@(posedge clk) disable iff (!rst_n) fire |-> out_beat.cw_start == expect_start)
-  else $error("czf_rx_align: codeword started before the previous one ended");
+  // A parked boundary arrives only in a run
+  assert property (@(posedge clk) disable iff (!rst_n) current_valid && current_deferred |-> active)
+  else $error("czf_rx_align: parked boundary outside a run");
 
-  // A superframe ends only at the last beat of codeword 7
+  // Superframes end where the next check falls
   assert property (@(posedge clk) disable iff (!rst_n)
-      active && pending |-> cw_first && cw_index == '0);
+      fire && (continuing || ending) && (current_offset != '0) |-> sf_last)
+  else $error("czf_rx_align: superframe end differs from the checked position");
+  assert property (@(posedge clk) disable iff (!rst_n) fire && plain |-> sf_count != '0)
+  else $error("czf_rx_align: run went past a superframe end without a check");
+
+  // Pins of one superframe are done before the next starts
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fire && (starting || continuing) |-> carry_mask == '0)
+  else $error("czf_rx_align: alignment pins of two superframes overlap");
 
   // Output never overruns its buffer
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> out_ready);

@@ -34,7 +34,7 @@ module czf_rx_framer
   localparam int unsigned CHECK_STAGE = 5;
   localparam int unsigned WINDOW_W = LINE_W + AW_MAX - 1;
   localparam int unsigned DIST_W = $clog2(AW_MAX + 1);
-  localparam int unsigned CW_BEATS_W = $clog2(CFG.NB_MAX * CFG.Z_MAX / LINE_W + 1);
+  localparam int unsigned PIN_W = LINE_W + AW_MAX - 1;
   localparam int unsigned SF_SHIFT = $clog2(CW_PER_SF);
   localparam int unsigned SF_BITS_W = CW_BITS_W + SF_SHIFT;
   localparam int unsigned END_W = LINE_OFFSET_W + 1;
@@ -55,8 +55,6 @@ module czf_rx_framer
   logic [NB_W-1:0] geometry_nb;
   logic [CW_BITS_W-1:0] cw_len;
   logic [SF_BITS_W-1:0] sf_len;
-  logic [CW_BEATS_W-1:0] cw_beats;
-  logic [LINE_COUNT_W-1:0] last_count;
   logic [LINE_OFFSET_W-1:0] sf_rem;
   logic [SF_BEATS_W-1:0] sf_beats;
 
@@ -115,10 +113,13 @@ module czf_rx_framer
 
   // Decision for the beat leaving the check stage
   logic decide_deliver;
+  logic current_check;
   logic current_deliver;
   logic current_deferred;
   logic [LINE_OFFSET_W-1:0] current_offset;
   logic [DIST_W-1:0] current_errors;
+  logic [PIN_W-1:0] current_pin_mask;
+  logic [PIN_W-1:0] current_pin_word;
 
   // Realigner and output buffer
   logic align_active;
@@ -159,18 +160,12 @@ module czf_rx_framer
       geometry_z <= '0;
       geometry_nb <= '0;
       cw_len <= '0;
-      cw_beats <= '0;
-      last_count <= '0;
       sf_rem <= '0;
       sf_beats <= '0;
     end else begin
       geometry_z <= rx_hdr.z;
       geometry_nb <= rx_hdr.nb;
       cw_len <= CW_BITS_W'(geometry_z * geometry_nb);
-      cw_beats <= CW_BEATS_W'(cw_len >> LINE_OFFSET_W)
-          + CW_BEATS_W'(cw_len[LINE_OFFSET_W-1:0] != '0);
-      last_count <= (cw_len[LINE_OFFSET_W-1:0] != '0) ? LINE_COUNT_W'(cw_len[LINE_OFFSET_W-1:0])
-          : LINE_COUNT_W'(LINE_W);
       sf_rem <= sf_len[LINE_OFFSET_W-1:0];
       sf_beats <= SF_BEATS_W'(sf_len >> LINE_OFFSET_W);
     end
@@ -367,11 +362,13 @@ module czf_rx_framer
   // Pass the decision on with the beat, or decide a parked boundary on resume
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      current_check    <= 1'b0;
       current_deliver  <= 1'b0;
       current_deferred <= 1'b0;
       current_offset   <= '0;
       current_errors   <= '0;
     end else if (stage_move[CHECK_STAGE]) begin
+      current_check    <= check_beat;
       current_deliver  <= decide_deliver;
       current_deferred <= check_beat && park;
       current_offset   <= expected_offset;
@@ -381,6 +378,14 @@ module czf_rx_framer
       current_deferred <= 1'b0;
     end else if (late_done) begin
       current_errors <= late_errors;
+    end
+  end
+
+  // Place the alignment pins at the expected position, registered with the beat
+  always_ff @(posedge clk) begin
+    if (stage_move[CHECK_STAGE]) begin
+      current_pin_mask <= PIN_W'(aw_mask) << expected_offset;
+      current_pin_word <= PIN_W'(aw_word) << expected_offset;
     end
   end
 
@@ -422,19 +427,18 @@ module czf_rx_framer
   ) u_align (
       .clk(clk),
       .rst_n(rst_n),
-      .cw_beats(cw_beats),
-      .last_count(last_count),
+      .sf_beats(sf_beats),
+      .sf_rem(sf_rem),
       .aw_len(aw_len),
-      .aw_word(aw_word),
-      .aw_mask(aw_mask),
       .current_valid(stage_valid[STAGES-1]),
       .current_llr(stage_llr[STAGES-1]),
+      .current_check(current_check),
       .current_deliver(current_deliver),
       .current_deferred(current_deferred),
       .current_offset(current_offset),
       .current_errors(current_errors),
-      .next_valid(stage_valid[STAGES-2]),
-      .next_llr(stage_llr[STAGES-2]),
+      .current_pin_mask(current_pin_mask),
+      .current_pin_word(current_pin_word),
       .consume(consume),
       .out_valid(align_valid),
       .out_ready(align_ready),
@@ -502,11 +506,10 @@ module czf_rx_framer
   ))
   else $error("czf_rx_framer: input beat changed while stalled");
 
-  // A superframe starts only where the realigner waited for a decision
-  assert property (@(posedge clk) disable iff (!rst_n) align_valid && align_beat.cw_start
-      && align_beat.cw_index == '0 |-> align_pending || $past(
-      align_pending
-  ));
+  // A delivery starts only from idle or from a parked boundary
+  assert property (@(posedge clk) disable iff (!rst_n)
+      align_valid && align_beat.cw_start |-> !align_active || align_pending)
+  else $error("czf_rx_framer: delivery started inside a run");
 
   // A parked boundary beat waits in the realigner
   assert property (@(posedge clk) disable iff (!rst_n)
