@@ -2,11 +2,12 @@ Receive framer and dispatcher
 =============================
 
 The receive path has two units. ``czf_rx_framer`` finds the superframe on the
-sign bits of the incoming LLRs, realigns the stream so that every codeword
-starts at LLR 0 of a beat, pins the alignment LLRs and stalls its input while
-the dispatcher is stalled. ``czf_dispatch`` clamps -16 to -15, cuts the
-codeword-aligned beats into column blocks of ``Z`` LLRs, picks a core for each
-codeword and writes that core's input buffer. Their behavior at the ports
+sign bits of the incoming LLRs, passes the line beats on where they are, with
+marks where delivery starts and ends, pins the alignment LLRs and stalls its
+input while the dispatcher is stalled. ``czf_dispatch`` clamps -16 to -15,
+cuts the stream into column blocks of ``Z`` LLRs wherever the codewords fall
+in the beats, picks a core for each codeword and writes that core's input
+buffer. Their behavior at the ports
 follows the sections "Receive framer", "Codeword dispatch and output order"
 and "Profile switching" of the Chuzhou-FEC interface specification.
 
@@ -28,10 +29,10 @@ and "Profile switching" of the Chuzhou-FEC interface specification.
        was missing
    * - ``czf_rx_align``
      - ``rtl/rx/czf_rx_align.sv``
-     - Realigner, codeword marks, alignment pinning
+     - Delivery marks, alignment pinning, superframe events
    * - ``czf_rx_funnel``
      - ``rtl/rx/czf_rx_funnel.sv``
-     - LLR funnel shifter, used by the realigner and by every dispatcher lane
+     - LLR funnel shifter, one in every dispatcher lane
    * - ``czf_dispatch``
      - ``rtl/rx/czf_dispatch.sv``
      - Clamp, block gearbox, core choice, tags, input buffer writes
@@ -41,9 +42,9 @@ Framer pipeline
 
 Beats move through seven stages. Each stage has its own valid bit, so a gap
 in the input leaves a bubble and does not stop the stages ahead of it. The
-realigner drains the last stage, and ``s_axis_llr_tready`` is low only when
-the stages are full, which in practice means in lock with the dispatcher
-stalled or during the one extra cycle per codeword described below.
+delivery stage drains the last stage, and ``s_axis_llr_tready`` is low only
+when the stages are full, which in practice means in lock with the dispatcher
+stalled.
 
 .. list-table::
    :header-rows: 1
@@ -64,7 +65,7 @@ stalled or during the one extra cycle per codeword described below.
    * - 5
      - Lowest matching position, lock state machine
    * - 6
-     - Realigner, with stage 5 as the following beat
+     - Delivery marks and alignment pins
 
 One bank of correlators serves both hunt and the checks in presync and lock,
 and the distance at a checked position becomes the alignment-word error count
@@ -80,47 +81,76 @@ superframe is never shorter than four beats, which stage 4 relies on because
 it selects the checked distance with the expected offset of the state machine
 two beats ahead of it.
 
-Realignment
------------
+Delivery
+--------
 
-The realigner keeps a running offset into the current beat. Each output beat
-is the 256 LLRs from that offset on, taken from the current beat and the one
-after it, and a beat is released when the offset runs past its end. The last
-beat of a codeword carries ``n mod 256`` LLRs, so when ``n`` is not a multiple
-of 256 the realigner spends one cycle per codeword without releasing a beat,
-and the input runs at ``n/256`` divided by ``ceil(n/256)`` of the line rate
-(0.976 at ``n`` = 2000).
+Beats leave the framer as they arrived, one per cycle, without realignment. A
+run of delivered superframes starts at the position where the lock was decided
+and continues over every superframe that is delivered after it, because
+superframes follow each other on the line with no gap. Codeword and superframe
+boundaries can therefore fall anywhere in a beat, and the dispatcher finds
+them from ``n``. A run ends at the start of a superframe that is not
+delivered, at a stop and at a hold. The beat fields are:
 
-Every output beat carries ``cw_start``, ``cw_last``, ``count``, ``cw_index``
-and ``align_len``. On the first beat of codeword 0 the first ``AW_LEN`` LLRs are
-replaced by +15 or -15 with the sign of the word. LLRs of -16 are passed on
-unchanged, because the dispatcher clamps them.
+.. list-table::
+   :header-rows: 1
 
-A two-entry output buffer sits between the realigner and ``beat_ready``, so
-the dispatcher handshake never reaches the pipeline enables in the same cycle.
+   * - Field
+     - Meaning
+   * - ``llr``
+     - The line beat, with the alignment positions pinned
+   * - ``cw_start``
+     - A run starts in this beat with codeword 0 of a superframe, and its
+       first LLR is ``256 - count``
+   * - ``cw_last``
+     - A run ends in this beat, and LLRs ``0`` to ``count - 1`` belong to it
+   * - ``count``
+     - Delivered LLRs in the beat, 256 on a beat inside a run
+   * - ``align_len``
+     - ``AW_LEN`` on a run start, otherwise 0
+   * - ``cw_index``
+     - Always 0, because the dispatcher counts codewords from the run start
+
+A run that ends at the end of a beat has no ``cw_last`` beat, and the next
+``cw_start`` beat closes it. The two marks never meet in one beat. When a run
+ends and the next one starts in the same line beat (a hold released at its
+boundary, or a check decided late), that beat is passed on twice, once with
+each mark.
+
+On every superframe start of a run the ``AW_LEN`` positions from the start
+are replaced by +15 or -15 with the sign of the word. The pin masks are
+shifted to the expected position when the checked beat enters stage 6, and
+the part of the word that runs into the next beat is applied to that beat.
+LLRs of -16 are passed on unchanged, because the dispatcher clamps them.
+
+A two-entry output buffer sits between the delivery stage and ``beat_ready``,
+so the dispatcher handshake never reaches the pipeline enables in the same
+cycle.
 
 The ``superframe`` event, with the alignment-word errors of that superframe,
-is raised when the superframe's last beat enters the output buffer. A
-superframe that has started but is not yet complete is not counted, so
-``STAT_SUPERFRAMES`` and ``STAT_AW_ERRORS`` cover whole superframes only.
-``lock_gained`` and ``lock_lost`` are raised by the state machine at the check
-that decides them.
+is raised when the beat that holds the superframe's last LLR enters the output
+buffer. The delivery stage counts the beats of each superframe from its start
+for this, so the event does not wait for the next check. A superframe that has
+started but is not yet complete is not counted, so ``STAT_SUPERFRAMES`` and
+``STAT_AW_ERRORS`` cover whole superframes only. ``lock_gained`` and
+``lock_lost`` are raised by the state machine at the check that decides them.
 
 Stopping and switching
 ----------------------
 
 When ``RX_ENABLE`` falls or ``rx_hold`` rises in lock, the state machine parks
-at the next expected position. The beat that holds it moves into the realigner
-with its decision deferred, the realigner finishes the superframe before it and
-waits. For a hold, ``rx_held`` rises once the output buffer is empty. When
+at the next expected position. The beat that holds it reaches stage 6 with its
+decision deferred, its LLRs before the boundary leave as the end of the run,
+and the beat waits. For a hold, ``rx_held`` rises once the output buffer is
+empty. When
 ``rx_hold`` falls, the parked check is decided with the new profile's length,
 so the framer stays in lock and delivers from the boundary it stopped at. For a
-disable, the framer goes off when the realigner reaches the boundary. Setting
+disable, the framer goes off once the run has ended at the boundary. Setting
 ``RX_ENABLE`` again before that resumes without a stop.
 
 In hunt and presync a disable takes effect at once. A hold moves presync back
 to hunt, and hunt ignores matches while ``rx_hold`` is high. If lock was lost
-while the realigner still delivered the previous superframe, that superframe is
+while the previous superframe was still in the pipeline, that superframe is
 completed first. ``rx_idle`` rises only when the framer is off and its
 pipeline and output buffer are empty, so you can write new framer settings as
 soon as ``STATUS.RX_IDLE`` is set.
@@ -134,22 +164,45 @@ check reads the correlators, so the beats up to and including the checked beat
 go on alone. When the checked beat left stage 1 without its successor and the
 word crosses into that successor, the state machine parks at the boundary as
 for a hold, and ``czf_rx_check`` compares the word at that one position as
-soon as the next beat is anywhere in the pipeline. The realigner meanwhile
-finishes the superframe before the boundary, so a superframe is delivered
-when its last beat arrives, even if the input then stops.
+soon as the next beat is anywhere in the pipeline. The superframe before the
+boundary leaves meanwhile, so a superframe is delivered when its last beat
+arrives, even if the input then stops.
 
 Dispatcher
 ----------
 
-The dispatcher holds two beats. Each cycle it writes the blocks that start in
-the first beat, eight at most and one per lane, and a block that runs into the
-second beat waits for it. The plan for a cycle is computed one cycle ahead
-from the room left in the first beat and the blocks left in the codeword, so
-the lane offsets, enables and addresses come from registers. Every lane has
-its own funnel shifter over the two beats. This carries the full line rate for
-``Z`` of 32 or more. At smaller ``Z`` the eight-block limit sets the rate.
-When the last beat of a codeword holds fewer than ``Z`` LLRs, no block starts
-in it, so the last step takes its block across both beats and releases both.
+The dispatcher holds two beats. Each cycle it writes blocks of one codeword
+that lie whole in the two beats, eight at most and one per lane, and a beat
+leaves when the next block starts past it. The next codeword starts at the
+position where the previous one ended, so a codeword boundary inside a beat
+costs no cycle as long as the following steps can take more than a beat. The
+plan for a cycle is computed one cycle ahead from the position of the next
+block in the first beat and the blocks left in the codeword, so the lane
+offsets, enables and addresses come from registers. Every lane has its own
+funnel shifter over the two beats, with offsets up to 511.
+
+A run start mark in the first beat restarts the plan at the marked position.
+The plan registers need two cycles to settle on it, so the first codeword of a
+run starts two cycles after its beat reached the dispatcher at the earliest.
+The codeword that ends at a ``cw_last`` position ends the run, and the rest of
+that beat is dropped.
+
+The input keeps the line rate when the cores keep up and both of these hold:
+
+* A codeword needs at most as many steps as it has line beats. Because a step
+  writes eight blocks at most, this needs ``Z*nb >= 256*ceil(nb/8)``, which
+  fails for some profiles with ``Z`` below 57 and for every profile with ``Z``
+  below 32.
+* The two-beat window lets a step take more than a beat often enough. For
+  ``Z`` from 33 to 56 it does not always, depending on the profile and on the
+  run's start position. A cycle model of the stepping rule predicts 0.9615 at
+  ``Z`` = 40, ``nb`` = 20 with the run starting at LLR 96 of a beat, and the
+  testbench measures 0.9617 there (``rate_z40_window``). The same model with a
+  third beat in the window keeps the line rate for every profile that meets
+  the first condition.
+
+A codeword that takes a single step can start at most every other cycle,
+because of the core choice below.
 
 .. list-table::
    :header-rows: 1
@@ -159,17 +212,19 @@ in it, so the last step takes its block across both beats and releases both.
    * - ``Z`` = 128, ``nb`` = 16
      - 1.000
    * - ``Z`` = 64, ``nb`` = 16
-     - 0.999
+     - 1.000
    * - ``Z`` = 32, ``nb`` = 24
-     - 0.999
+     - 1.000
    * - ``Z`` = 100, ``nb`` = 20
-     - 0.976 (the realigner bound)
+     - 1.000
    * - ``Z`` = 60, ``nb`` = 13
-     - 0.761 (the realigner bound is 0.762)
+     - 1.000
+   * - ``Z`` = 40, ``nb`` = 20, run starting at LLR 96
+     - 0.962
    * - ``Z`` = 17, ``nb`` = 12
      - 0.400
 
-The core for a codeword is chosen when its first beat is at the front: an idle
+The core for a codeword is chosen when its first block is next: an idle
 core with a free input buffer, lowest index first, otherwise the busy core with
 a free input buffer whose ``decode_tag`` is oldest relative to the next tag,
 otherwise the framer is stalled. The choice is registered in two stages. A core
@@ -180,8 +235,10 @@ the start the dispatcher also checks the live ``ibuf_free`` of the chosen core.
 
 Tags count from 0 after reset and wrap at ``2^TAG_W``. The commit pulse and the
 descriptor come in the same cycle as the codeword's last write.
-``dispatch_idle`` is high when neither beat register is full, no codeword is in
-progress and no write or commit is in the output registers.
+The dispatcher counts ``cw_index`` from 0 at each run start and takes the
+alignment length of codeword 0 from the run start beat. ``dispatch_idle`` is
+high when neither beat register is full, no codeword is in progress and no
+write or commit is in the output registers.
 
 Verification
 ------------
@@ -191,8 +248,9 @@ harness (``dv/framer_tb``), with assertions on and random initial state.
 Expected superframes come from the reference model (``czf::RxFramer``), fed
 with every beat the framer accepts outside the off state. The line is random
 data with the alignment word at the start of each superframe and sign errors
-from ``czf::inject_sign_errors``. The testbench clamps -16 in the framer output
-before the compare. In the dispatcher cases, C++ stand-ins for the six cores
+from ``czf::inject_sign_errors``. The testbench rebuilds the runs from the beat
+marks, cuts them into superframes of ``8n`` LLRs and clamps -16 before the
+compare. In the dispatcher cases, C++ stand-ins for the six cores
 take the writes and commits, and every committed codeword is compared with the
 model's. The cases run in about 30 seconds.
 
@@ -225,7 +283,9 @@ model's. The cases run in about 30 seconds.
    * - ``dispatch_*``, ``rate_*``
      - Block writes, commits, tags and descriptors against the model, and
        every core choice against the rule applied to the status the choice
-       was registered from, with slow and with fast cores
+       was registered from, with slow and with fast cores. The ``rate_*``
+       cases with fast cores measure the input rate from the lock over 400
+       codewords
    * - ``lock_ber_2e-2``, ``hold_ber_2e-2``
      - Lock time and 1,000 superframes without loss at a sign error rate of
        2e-2, on the default code's geometry
@@ -242,6 +302,10 @@ model's. The cases run in about 30 seconds.
    * - Losses of lock over 1,000 superframes at 2e-2
      - 0
      - 0
+   * - Input rate, ``rate_z128``, ``rate_z64``, ``rate_z32``, ``rate_z100``
+       and ``rate_z60_tail``
+     - 1.000 line beats per cycle
+     - 1.000 in each
 
 The lock time counts every beat the framer took from the start to the lock,
 including the few still in its pipeline.
@@ -253,9 +317,18 @@ Limits
   configuration (``Z_MAX`` 64, two cores) is linted but not simulated.
 * A hold in hunt is checked for the absence of a lock while held, not against
   the model, because the model hunts through the hold.
-* The ready chain from the realigner back through the seven stages to
+* The ready chain from the delivery stage back through the seven stages to
   ``s_axis_llr_tready``, and its fanout to the stage enables, is the longest
   control path of the framer, estimated at about 25 gate levels from the
   logic. Neither unit has been synthesized or timed yet.
+* The change to full line rate moved logic as follows. The framer lost its
+  512-to-256 realigning funnel. It gained two 383-bit pin mask registers,
+  loaded through an 8-level shifter from ``expected_offset``, and one 2:1
+  select per LLR in front of the output buffer. Every dispatcher lane funnel
+  gained a ninth level (shift by 256). The plan function adds a 12-bit adder
+  per candidate stop ahead of its compare, and a 9-bit run-end compare sits in
+  front of the beat window pops.
+* The cycle model behind the rate statements above is not part of the
+  repository. Only ``rate_z40_window`` checks it against the RTL.
 * A failed assertion fails the case it occurs in. The testbench does not stop
   at the first one, so a broken build can print many assertion messages.
