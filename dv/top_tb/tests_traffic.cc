@@ -1279,7 +1279,7 @@ const std::vector<TestCase>& traffic_tests() {
       {"rate_tx_z64", tx_rate_z64, true, 30000, Build::kLayout},
       {"rate_tx_z100", tx_rate_z100, true, 30000},
       {"rate_tx_z256", tx_rate_z256, true, 30000},
-      {"rate_tx_z17_n136", tx_rate_z17_n136, true, 30000, Build::kLayout},
+      {"rate_tx_z17_n136", tx_rate_z17_n136, true, 30000},
       {"rate_rx_z64", rx_rate_z64, true, 60000},
       {"rate_rx_z128", rx_rate_z128, true, 60000},
       {"mon_stats_snapshot", stats_snapshot, true, 60000},
