@@ -31,7 +31,7 @@ static const std::set<std::string> kExpectedFailures = {
     "rate_rx_z64",                // receive input measured at 0.9996 beats per cycle
     "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
     "mode_rx_switch_after_loss",  // the test cannot keep six cores busy at the loss of lock
-    "rate_tx_z17_n136",           // line busy 0.406 of the cycles for a 136-bit codeword
+    "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
     "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
     "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
 };
