@@ -91,7 +91,8 @@ int main(int argc, char** argv) {
     bool known = kExpectedFailures.count(test.name) != 0;
     if (ok) {
       ++passed;
-      std::printf("top: %s: PASS (%ld cycles, %.1f s)\n", test.name.c_str(), cycles, seconds);
+      std::printf("top: %s: PASS (%ld cycles, %.1f s)%s\n", test.name.c_str(), cycles, seconds,
+                  known ? ", listed as an expected failure that no longer fails" : "");
     } else if (known) {
       ++expected_failures;
       std::printf("top: %s: FAIL, expected failure (known issue): %s (%.1f s)\n", test.name.c_str(), reason.c_str(),
