@@ -27,6 +27,7 @@ all: lint elab test
 -include dv/framer_tb/tb.mk
 -include dv/out_tb/tb.mk
 -include dv/top_tb/tb.mk
+-include dv/stats_tb/tb.mk
 -include dv/formal/formal.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
@@ -58,7 +59,7 @@ code-check:
 code:
 	$(PYTHON) util/czf_peg.py --out-rtl rtl/czf_default_code_pkg.sv --out-model dv/model/czf_default_code.h
 
-test: code-check test-model test-core test-tx test-framer test-out test-top
+test: code-check test-model test-core test-tx test-framer test-out test-stats test-top
 	@echo "test: all suites passed"
 
 clean:

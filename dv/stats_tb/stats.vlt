@@ -1,0 +1,3 @@
+`verilator_config
+// Counters are preset from the testbench to reach their wrap in a short run
+public_flat_rw -module "czf_stats" -var "count"
