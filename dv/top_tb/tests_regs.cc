@@ -538,6 +538,151 @@ void irq_mask(Bench& b, const Options&) {
   }
 }
 
+// Interrupt cause set in the cycle of its clear
+
+struct IrqPass {
+  long first_high = -1;  // cycles from the raising access to the first cycle with irq high
+  uint32_t status_after = 0;
+  bool irq_after = false;
+  ApbResult probe;
+};
+
+// Raise a cause with one APB write and watch irq every cycle. A second access
+// (a write of 1 to IRQ_STATUS, or a read) is placed so that its access phase
+// falls probe_at cycles after the raising access.
+IrqPass irq_pass(Bench& b, uint16_t raise_addr, uint32_t raise_data, uint32_t cause, long probe_at, bool probe_write) {
+  IrqPass pass;
+  b.write(kRegIrqStatus, kIrqAll);
+  b.run(2);
+  b.require(b.top()->irq == 0, "irq high before the cause was raised");
+  ApbResult raised = b.apb(true, raise_addr, raise_data);
+  b.require(!raised.error, "raising write to " + hex(raise_addr) + " refused");
+  const long access = b.cycle - 1;
+  long end = access + 2000;
+  bool probing = false;
+  bool probed = false;
+  while (b.cycle < end && (pass.first_high < 0 || b.cycle < access + pass.first_high + 4 || probing)) {
+    if (probe_at > 0 && !probed && b.cycle == access + probe_at - 1) {
+      b.apb_start(probe_write, kRegIrqStatus, cause);
+      probing = true;
+      probed = true;
+    }
+    b.tick();
+    if (probing && !b.apb_busy()) {
+      pass.probe = b.apb_finish();
+      probing = false;
+    }
+    if (pass.first_high < 0 && b.top()->irq) pass.first_high = b.cycle - access;
+  }
+  b.require(pass.first_high > 0, "cause never raised irq");
+  b.require(probed || probe_at <= 0, "second access could not be placed " + std::to_string(probe_at) + " cycles after");
+  pass.irq_after = b.top()->irq;
+  pass.status_after = b.read(kRegIrqStatus);
+  return pass;
+}
+
+void irq_clear_same_cycle(Bench& b, const Options&) {
+  start(b);
+  czf::Profile p = small_profile(b, 32, 4, 12);
+  b.write_profile(1, p);
+  b.require(b.commit_profile(1) == czf::kValid, "profile 1 not valid");
+
+  struct Cause {
+    const char* name;
+    uint16_t addr;
+    uint32_t data;
+    uint32_t bit;
+  };
+  const Cause causes[] = {
+      {"VALIDATION_DONE", profile_reg(1, kProfCommit), 1, kIrqValidationDone},
+      {"RX_SWITCH_DONE", kRegRxSelect, 1, kIrqRxSwitchDone},
+  };
+  for (const Cause& cause : causes) {
+    std::string name = cause.name;
+    b.write(kRegIrqEnable, cause.bit);
+
+    // Every pass of the switch cause reselects the active profile, so all take the same time
+    if (cause.bit == kIrqRxSwitchDone) b.select(false, 1);
+
+    // Find the cycle in which the cause is set
+    IrqPass plain = irq_pass(b, cause.addr, cause.data, cause.bit, 0, false);
+    const long high = plain.first_high;
+    std::printf("  %s: irq rises %ld cycles after the raising access\n", cause.name, high);
+
+    // IRQ_STATUS read in the cycle before irq rises is still clear
+    IrqPass before = irq_pass(b, cause.addr, cause.data, cause.bit, high - 1, false);
+    b.require(before.first_high == high, name + ": cause timing not repeatable");
+    b.check(!before.probe.error && !(before.probe.data & cause.bit),
+            name + ": IRQ_STATUS already set in the cycle before irq rose: " + hex(before.probe.data));
+
+    // Clear in the cycle of the event: the cause stays set
+    IrqPass same = irq_pass(b, cause.addr, cause.data, cause.bit, high - 1, true);
+    b.require(same.first_high == high, name + ": cause timing not repeatable with the clear");
+    b.check(!same.probe.error, name + ": clear in the event cycle got pslverr");
+    b.check(same.irq_after && (same.status_after & cause.bit),
+            name + ": clear in the cycle of the event won, IRQ_STATUS " + hex(same.status_after));
+
+    // Clear one cycle later takes the cause away
+    IrqPass later = irq_pass(b, cause.addr, cause.data, cause.bit, high, true);
+    b.require(later.first_high == high, name + ": cause timing not repeatable with the later clear");
+    b.check(!later.irq_after && !(later.status_after & cause.bit),
+            name + ": clear one cycle after the event did not clear, IRQ_STATUS " + hex(later.status_after));
+    std::printf("  %s: clear in the event cycle leaves it set, one cycle later clears it\n", cause.name);
+  }
+  b.write(kRegIrqEnable, 0);
+}
+
+// Alignment length against k at the enable
+
+void ctrl_align_len(Bench& b, const Options&) {
+  start(b);
+  auto cfg = [](int len) { return static_cast<uint32_t>(len | (8 << 8) | (2 << 16) | (4 << 20)); };
+  czf::Profile tiny = small_profile(b, 16, 4, 8);  // k = 64
+  czf::Profile wide = small_profile(b, 16, 4, 9);  // k = 80
+
+  // One below k of the profile both sides will use
+  b.write(kRegFramerCfg, cfg(63));
+  b.write_profile(1, tiny);
+  b.require(b.commit_profile(1) == czf::kValid, "k 64 profile not valid");
+  b.write_profile(2, wide);
+  b.require(b.commit_profile(2) == czf::kValid, "k 80 profile not valid");
+  b.select(true, 1);
+  b.select(false, 1);
+
+  // Enables with AW_LEN one below k are accepted
+  b.write(kRegCtrl, 1);
+  expect_reg(b, kRegCtrl, 1, "CTRL with TX enabled at AW_LEN k-1");
+  b.write(kRegCtrl, 3);
+  expect_reg(b, kRegCtrl, 3, "CTRL with both enabled at AW_LEN k-1");
+  b.write(kRegCtrl, 0);
+  b.wait_status(kStTxIdle | kStRxIdle, kStTxIdle | kStRxIdle, 5000, "both sides idle");
+
+  // A length equal to k is refused while either side uses the profile
+  b.write_refused(kRegFramerCfg, cfg(64));
+  expect_reg(b, kRegFramerCfg, cfg(63), "FRAMER_CFG after a length equal to k");
+  b.select(true, 2);
+  b.write_refused(kRegFramerCfg, cfg(64));
+  expect_reg(b, kRegFramerCfg, cfg(63), "FRAMER_CFG with the k 64 profile on the receive side only");
+  b.select(false, 2);
+  b.write_refused(kRegFramerCfg, cfg(80));
+  b.write(kRegFramerCfg, cfg(79));
+
+  // Selecting the shorter profile back is refused on both sides
+  for (uint16_t reg : {kRegTxSelect, kRegRxSelect}) {
+    ApbResult result = b.apb(true, reg, 1);
+    b.check(result.error, "select of a profile with k below AW_LEN accepted at " + hex(reg));
+    expect_reg(b, kRegSelectStatus, 2, "SELECT_STATUS after ALIGN_TOO_LONG");
+    expect_reg(b, reg, 2, "select register after a refused select");
+  }
+
+  // Enable at the new length. The CTRL refusal for a length not below k cannot be reached from
+  // the registers, because the refusals above keep AW_LEN below k of every profile in use.
+  b.write(kRegCtrl, 3);
+  expect_reg(b, kRegCtrl, 3, "CTRL with both enabled at AW_LEN 79 and k 80");
+  b.write(kRegCtrl, 0);
+  b.wait_status(kStTxIdle | kStRxIdle, kStTxIdle | kStRxIdle, 5000, "both sides idle");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& register_tests() {
@@ -550,6 +695,8 @@ const std::vector<TestCase>& register_tests() {
       {"reg_select_rules", select_rules, true, 80000},
       {"reg_framer_cfg", framer_cfg, true, 20000},
       {"reg_irq_mask", irq_mask, true, 40000},
+      {"reg_irq_clear_same_cycle", irq_clear_same_cycle, true, 60000},
+      {"reg_ctrl_align_len", ctrl_align_len, true, 40000},
   };
   return tests;
 }
