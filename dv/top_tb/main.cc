@@ -10,13 +10,13 @@
 #include "verilated.h"
 
 using namespace top_tb;
+namespace top_tb { const std::vector<TestCase>& mode_tests(); }
 
 // Cases the integrator has listed as known issues
 static const std::set<std::string> kExpectedFailures = {
     "reg_access_rules",           // RX_IDLE rises a cycle after RX_STATE on a disable in hunt
     "rate_rx_z64",                // receive input measured at 0.9996 beats per cycle
     "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
-    "mode_rx_switch_after_loss",  // the test cannot keep six cores busy at the loss of lock
 };
 
 int main(int argc, char** argv) {
@@ -29,6 +29,7 @@ int main(int argc, char** argv) {
 
   std::vector<TestCase> cases = register_tests();
   for (const TestCase& test : traffic_tests()) cases.push_back(test);
+  for (const TestCase& test : mode_tests()) cases.push_back(test);
 
   int passed = 0;
   int failed = 0;

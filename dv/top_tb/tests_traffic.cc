@@ -859,55 +859,6 @@ void rx_switch(Bench& b, const Options&) {
   b.compare_stats(reg_stats_of(stats), b.read_stats(), "receive switch");
 }
 
-// Receive switch right after loss of lock with every core busy
-
-void rx_switch_after_loss(Bench& b, const Options&) {
-  b.reset_and_wait_ready();
-  czf::Profile first = czf::default_profile();
-  czf::Profile second = make_profile(64, 4, 24, 2, b.data_rng);
-  czf::FramerSettings framer = czf::default_framer_settings();
-  framer.loss = 1;
-  b.write_framer(framer);
-  b.write_profile(1, second);
-  b.require(b.commit_profile(1) == czf::kValid, "profile 1 not valid");
-
-  Stream head = make_stream(first, framer, 4, 61, random_small(2), b.data_rng);
-  b.clear_records();
-  b.write(kRegIrqEnable, kIrqLockLost);
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(head.beats.begin(), head.beats.end());
-  for (int i = 0; i < 400; ++i) b.llr.queue.push_back(random_llrs(kLine, 9, b.data_rng));
-  b.llr.on = true;
-  b.require(b.wait_for([&] { return b.top()->irq == 1; }, 100000), "lock never lost");
-  long lost_at = b.cycle;
-  b.apb(true, kRegRxSelect, 1);
-  size_t released_at_request = b.pay.packets.size();
-  std::printf("  switch requested %ld cycles after the LOCK_LOST interrupt rose\n", b.cycle - lost_at);
-  b.wait_status(kStRxSwitchPending, 0, 100000, "receive switch after loss");
-  b.llr.on = false;
-  b.llr.queue.clear();
-  b.wait_for([&] { return !b.llr.valid; }, 1000);
-  std::printf("  %zu codewords released when the switch was requested\n", released_at_request);
-  b.check(released_at_request + 6 <= 16, "fewer than six codewords in the cores at the request");
-
-  // Old codewords under their own profile
-  RxExpect old = expect_rx(first, framer, b.llr.taken, head.offset);
-  wait_packets(b, old.packets.size(), 100000);
-  compare_packets(b, old.packets, b.pay.packets, "before the switch");
-
-  // New profile from a fresh stream
-  size_t base = b.pay.packets.size();
-  size_t taken_before = b.llr.taken.size();
-  Stream next =
-      make_stream(second, framer, 6, end_offset(6L * 8 * second.n(), framer.aw_len, b.rng), noiseless(), b.data_rng);
-  b.llr.queue.assign(next.beats.begin(), next.beats.end());
-  b.llr.on = true;
-  RxExpect fresh = expect_rx(second, framer, next.beats, next.offset);
-  wait_packets(b, base + fresh.packets.size(), 100000);
-  compare_packets(b, fresh.packets, b.pay.packets, "after the switch", base);
-  b.check(b.llr.taken.size() - taken_before == next.beats.size(), "new stream not taken whole");
-}
-
 // Enables cleared and set in mid-traffic
 
 void tx_enable_toggle(Bench& b, const Options&) {
@@ -1156,7 +1107,6 @@ const std::vector<TestCase>& traffic_tests() {
       {"mon_irq_traffic", irq_traffic, true, 80000},
       {"mode_tx_switch", tx_switch, true, 80000},
       {"mode_rx_switch", rx_switch, true, 100000},
-      {"mode_rx_switch_after_loss", rx_switch_after_loss, true, 100000},
       {"mode_tx_enable_toggle", tx_enable_toggle, true, 80000},
       {"mode_rx_enable_toggle", rx_enable_toggle, true, 100000},
       {"reset_mid_traffic", reset_mid_traffic, true, 80000},
