@@ -10,6 +10,7 @@
 #include "verilated.h"
 
 using namespace top_tb;
+namespace top_tb { const std::vector<TestCase>& mode_tests(); }
 
 // Unmarked cases that need the full-size build although their name places them on the layout build
 static const std::set<std::string> kFullSizeByName = {
@@ -30,7 +31,6 @@ static const std::set<std::string> kExpectedFailures = {
     "reg_access_rules",           // RX_IDLE rises a cycle after RX_STATE on a disable in hunt
     "rate_rx_z64",                // receive input measured at 0.9996 beats per cycle
     "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
-    "mode_rx_switch_after_loss",  // the test cannot keep six cores busy at the loss of lock
     "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
     "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
     "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
@@ -48,6 +48,7 @@ int main(int argc, char** argv) {
 
   std::vector<TestCase> cases = register_tests();
   for (const TestCase& test : traffic_tests()) cases.push_back(test);
+  for (const TestCase& test : mode_tests()) cases.push_back(test);
 
   const Build here = kLayoutBuild ? Build::kLayout : Build::kFull;
   std::printf("top: %s build, %d cores, Z_MAX %d\n", kLayoutBuild ? "layout" : "full-size", kCores, kZMax);
