@@ -114,3 +114,4 @@ $(BUILD)/syn/%/done: $(BUILD)/syn/%/netlist.v syn/buffer.py syn/sta.tcl syn/czf.
 synth: $(SYN_DONE)
 	$(PYTHON) syn/report.py $(BUILD)/syn $(addprefix full/,$(SYN_RUNS_FULL)) \
 	  $(addprefix layout/,$(SYN_RUNS_LAYOUT))
+-include syn/pnr.mk

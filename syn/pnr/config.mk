@@ -1,0 +1,46 @@
+# Layout of one unit on ASAP7 with the stock OpenROAD flow
+
+CZF_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/../..)
+CZF_UNIT ?= czf_regs
+
+# Units, by their top module and file lists
+CZF_LISTS_czf_regs = common regs
+CZF_LISTS_czf_output = common out
+CZF_LISTS_czf_profile = common regs
+CZF_LISTS_czf_qsn_stage = common core
+CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
+
+# Expand the file lists, which name files from the repository root
+czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(CZF_UNIT)
+export DESIGN_NICKNAME = $(CZF_UNIT)
+export VERILOG_FILES = $(foreach list,$(CZF_LISTS_$(CZF_UNIT)),$(call czf_list,$(list))) \
+  $(addprefix $(CZF_ROOT)/,$(CZF_FILES_$(CZF_UNIT)))
+export VERILOG_DEFINES = -D CZF_LAYOUT
+export SDC_FILE = $(CZF_ROOT)/syn/pnr/czf.sdc
+
+# Front end and mapping
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export ADDER_MAP_FILE :=
+
+# Time both corners, the slow one first
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Floorplan
+export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+
+# Report slack per corner and unrouted nets after the final report
+export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
