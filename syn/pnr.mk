@@ -9,7 +9,7 @@ PNR_CORES ?= 3
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-.PHONY: $(addprefix pnr-,$(PNR_UNITS))
+.PHONY: pnr-ram-check $(addprefix pnr-,$(PNR_UNITS))
 $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: laying out $*, log in $(PNR_WORK)/$*.log"
@@ -20,3 +20,16 @@ $(addprefix pnr-,$(PNR_UNITS)): pnr-%:
 pnr:
 	@for unit in $(PNR_UNITS); do $(MAKE) --no-print-directory pnr-$$unit || exit 1; done
 	$(PYTHON) syn/pnr/check.py $(PNR_WORK) $(PNR_UNITS)
+
+# Simulate the macro wrapper of the layout against the RTL wrapper
+PNR_RAM_CHECK = $(BUILD)/pnr_ram_check
+pnr-ram-check:
+	@mkdir -p $(PNR_RAM_CHECK)
+	@echo "pnr: building the RAM wrapper check"
+	sed 's/^module czf_ram_1r1w /module czf_ram_1r1w_rtl /' rtl/common/czf_ram_1r1w.sv \
+	  > $(PNR_RAM_CHECK)/czf_ram_1r1w_rtl.sv
+	$(VERILATOR) --binary -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
+	  --Mdir $(PNR_RAM_CHECK)/obj --top-module czf_ram_check -o ram_check \
+	  syn/pnr/ram_check.sv syn/pnr/czf_ram_1r1w.sv syn/pnr/fakeregfile_128x64.sv \
+	  $(PNR_RAM_CHECK)/czf_ram_1r1w_rtl.sv > $(PNR_RAM_CHECK)/build.log
+	$(PNR_RAM_CHECK)/obj/ram_check

@@ -16,8 +16,17 @@ czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f
 export PLATFORM = asap7
 export DESIGN_NAME = $(CZF_UNIT)
 export DESIGN_NICKNAME = $(CZF_UNIT)
-export VERILOG_FILES = $(foreach list,$(CZF_LISTS_$(CZF_UNIT)),$(call czf_list,$(list))) \
+CZF_SOURCES = $(foreach list,$(CZF_LISTS_$(CZF_UNIT)),$(call czf_list,$(list))) \
   $(addprefix $(CZF_ROOT)/,$(CZF_FILES_$(CZF_UNIT)))
+
+# Units with macros read the layout view of the RAM wrapper
+CZF_MACROS_czf_profile = fakeregfile_128x64
+CZF_MACROS = $(CZF_MACROS_$(CZF_UNIT))
+CZF_RAM_RTL = $(CZF_ROOT)/rtl/common/czf_ram_1r1w.sv
+CZF_RAM_LAYOUT = $(CZF_ROOT)/syn/pnr/czf_ram_1r1w.sv
+export VERILOG_FILES = $(if $(CZF_MACROS),$(patsubst $(CZF_RAM_RTL),$(CZF_RAM_LAYOUT),$(CZF_SOURCES)),$(CZF_SOURCES))
+export ADDITIONAL_LEFS = $(foreach macro,$(CZF_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CZF_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export VERILOG_DEFINES = -D CZF_LAYOUT
 export SDC_FILE = $(CZF_ROOT)/syn/pnr/czf.sdc
 
