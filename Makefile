@@ -4,10 +4,14 @@ BUILD ?= build
 JOBS ?= 4
 VERILATOR ?= verilator
 PYTHON ?= python3
-CXXFLAGS_TB = -std=c++17 -O2 -Wno-unused-parameter
+CXXFLAGS_TB = -std=c++17 -Wno-unused-parameter
+
+# Build the run-once initialization code without optimization, because at -O2 it
+# takes longer to compile than the whole evaluation code
+OPT_TB = OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0
 VERILATOR_TB = $(VERILATOR) --cc --exe --build -j $(JOBS) --assert \
   --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-  -CFLAGS "$(CXXFLAGS_TB)"
+  -CFLAGS "$(CXXFLAGS_TB)" -MAKEFLAGS "$(OPT_TB)"
 
 RTL_F = rtl/czf.f
 

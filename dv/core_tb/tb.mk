@@ -5,11 +5,11 @@ CORE_TB_BUILD := build/core_tb
 CORE_TB_TOP := czf_core_harness
 CORE_TB_MODEL_SOURCES = $(or $(MODEL_SRCS),$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc)))
 CORE_TB_SOURCES = $(wildcard $(CORE_TB_DIR)/*.cc) $(CORE_TB_MODEL_SOURCES)
-CORE_TB_VERILATOR_FLAGS := --cc --exe --build -j 4 --top-module $(CORE_TB_TOP) \
+CORE_TB_VERILATOR_FLAGS = --cc --exe --build -j $(JOBS) --top-module $(CORE_TB_TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal \
 	--output-split 4000 --output-split-cfuncs 4000 \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath $(CORE_TB_DIR))" \
-	-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0"
+	-MAKEFLAGS "$(OPT_TB)"
 CORE_TB_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(LONG)),--long)
 
 .PHONY: test-core
