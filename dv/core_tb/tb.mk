@@ -3,7 +3,7 @@
 CORE_TB_DIR := dv/core_tb
 CORE_TB_BUILD := build/core_tb
 CORE_TB_TOP := czf_core_harness
-CORE_TB_MODEL_SOURCES = $(or $(MODEL_SRCS),$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc)))
+CORE_TB_MODEL_SOURCES = $(MODEL_SRCS)
 CORE_TB_SOURCES = $(wildcard $(CORE_TB_DIR)/*.cc) $(CORE_TB_MODEL_SOURCES)
 CORE_TB_VERILATOR_FLAGS = --cc --exe --build -j $(JOBS) --top-module $(CORE_TB_TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal \

@@ -4,8 +4,7 @@ TX_TB_DIR := dv/tx_tb
 TX_TB_BUILD := build/tx
 TX_TB_TOP := czf_tx_harness
 TX_TB_RTL := rtl/czf_pkg.sv rtl/common/czf_fifo.sv -f rtl/tx.f $(TX_TB_DIR)/czf_tx_harness.sv
-TX_TB_SOURCES = $(wildcard $(TX_TB_DIR)/*.cc) \
-	$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc))
+TX_TB_SOURCES = $(wildcard $(TX_TB_DIR)/*.cc) $(MODEL_SRCS)
 TX_TB_VERILATOR_FLAGS = --cc --exe --build -j $(JOBS) --top-module $(TX_TB_TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath $(TX_TB_DIR))" -MAKEFLAGS "$(OPT_TB)"
