@@ -269,5 +269,6 @@ slack at the slow corner. Its worst path still runs from the header input
 ``z`` to ``issue_rotation``. The final check alone at full size, with its RAMs
 as macros, has 622.5 ps. That run (``make build/syn/full/czf_core_check/done
 SYN_RAM_czf_core_check=macro SYN_F_czf_core_check="rtl/common.f rtl/core.f"``)
-is not yet in the list that ``make synth`` runs, and ``full/czf_core_unload``,
-which now contains the check, has not been timed again.
+is not yet in the list that ``make synth`` runs. ``full/czf_core_unload`` of
+``make synth``, which now contains the check, has 220.3 ps, on a path from the
+header input ``z``.
