@@ -177,9 +177,9 @@ layer's pass one (B2) and cleared by the sign-change flags of pass two (C). The
 stop test is made in the first cycle of the layer's pass two, on the flags that
 include the clears of the previous layer's last write. A stop cancels the deciding
 layer's pass two and every later issue, and releases their claims. At the
-iteration limit without a stop, the core checks each layer whose flag is clear
-against the final signs with a pass-one-only sweep, and the codeword is
-uncorrectable if any such layer fails. The sweep pushes nothing into the Q
-buffer and writes neither check store. It ends at the first failing layer, so a
-codeword that stays wrong costs a few cycles, but one corrected late in the
-last iteration with every flag clear costs a sweep of the whole iteration.
+iteration limit without a stop, the core unloads at once and keeps a copy of
+every column block's hard decisions. A final check then tests every layer on
+that copy while the next codeword decodes, and the codeword is uncorrectable if
+any layer fails. The output unit holds the last beat of the codeword until the
+check has ended, so the flag goes out with ``tlast`` and the check adds no core
+time.

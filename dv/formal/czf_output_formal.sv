@@ -75,6 +75,7 @@ module czf_output_formal
       res[core].desc.align_len = res_align_len[core];
       res[core].desc.z = res_z[core];
       res[core].desc.kb = res_kb[core];
+      res[core].checked = 1'b1;
     end
   end
 
