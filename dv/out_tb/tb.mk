@@ -3,8 +3,7 @@
 OUT_TB_DIR := dv/out_tb
 OUT_TB_OUT = $(BUILD)/out
 OUT_TB_RTL := rtl/czf_pkg.sv rtl/common/czf_fifo.sv -f rtl/out.f $(OUT_TB_DIR)/czf_output_harness.sv
-OUT_TB_SOURCES = $(OUT_TB_DIR)/out_tb.cc \
-	$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc))
+OUT_TB_SOURCES = $(OUT_TB_DIR)/out_tb.cc $(MODEL_SRCS)
 
 .PHONY: test-out
 test-out:
