@@ -142,7 +142,11 @@ check runs. In the cycle of the last unload read, a queued codeword starts, so
 its first layer overlaps the rest of the unload.
 
 The final check starts in the cycle of the last write to the check hard
-decisions, and only for a codeword that reached the limit. It walks the layers
+decisions, and only for a codeword that reached the limit. It loads the first
+layer in the next cycle and reads the check hard decisions from the cycle
+after, two cycles after the last write, so the store needs no write-through.
+This also holds at nb 8, where the only unload write is the last one, and for a
+layer list that starts with parity blocks. The check walks the layers
 in processing order with the layer list of the check schedule. Each cycle every
 lane reads the block of its next entry, rotates it by the entry's shift with a
 one-bit QSN (stage K1) and the eight rotated blocks are added modulo 2 into the

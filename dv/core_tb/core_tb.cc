@@ -80,6 +80,7 @@ class Suite {
   void case_limit_uncorrectable();
   void case_idle_short_unload();
   void case_check_beside_next_decode();
+  void case_check_short_unload_back_to_back();
   void case_output_held();
   void case_switch_during_unload();
   void case_reset();
@@ -526,6 +527,58 @@ void Suite::case_check_beside_next_decode() {
   });
 }
 
+// One column word, so the last check store write is the only one, with uncorrectable and
+// late-corrected codewords at the limit alternating back to back
+void Suite::case_check_short_unload_back_to_back() {
+  run_case("check_short_unload_back_to_back", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_check_short_unload_back_to_back"));
+    std::vector<std::string> notes;
+    for (int limit : {1, 2}) {
+      czf::Profile profile = profile_shared_all(rng, 64, 8);
+      profile.iter_limit = limit;
+
+      // Find inputs that the model corrects at the limit without a stop
+      std::vector<czf::Llrs> late;
+      for (int attempt = 0; attempt < 4000 && late.size() < 4; attempt++) {
+        czf::Llrs llr = noiseless_codeword(profile, 2 + below(rng, 14), rng);
+        czf::inject_sign_errors(llr, 0.01 * (1 + below(rng, 10)), rng);
+        czf::DecodeResult quick = czf::decode(profile, llr);
+        if (!quick.uncorrectable && quick.stop_position < 0) late.push_back(llr);
+      }
+      if (late.empty()) {
+        outcome.fail("no late-corrected input found at nb 8, limit " + std::to_string(limit));
+        continue;
+      }
+
+      // Queue them all at once so each check runs beside the next decode
+      if (!load(outcome, profile, "nb 8 limit " + std::to_string(limit))) return;
+      std::vector<Job> jobs;
+      for (size_t i = 0; i < 2 * late.size(); i++) {
+        czf::Llrs llr = i % 2 ? late[i / 2] : noise_llrs(profile, rng);
+        Job job = make_job("short back to back #" + std::to_string(i), profile, llr, rng);
+        job.write = WritePattern::kBurst;
+        job.commit_delay = 0;
+        job.release_delay = 0;
+        jobs.push_back(job);
+      }
+      std::vector<Job> done = run_jobs(outcome, jobs);
+      int uncorrectable = 0;
+      int corrected = 0;
+      for (const auto& job : done) {
+        if (job.expect.stop_position >= 0) continue;
+        if (job.expect.uncorrectable) uncorrectable++;
+        else corrected++;
+      }
+      if (uncorrectable == 0 || corrected == 0) {
+        outcome.fail("limit " + std::to_string(limit) + " lacks an uncorrectable or a late-corrected codeword");
+      }
+      notes.push_back("limit " + std::to_string(limit) + ": " + std::to_string(uncorrectable) + " uncorrectable, " +
+                      std::to_string(corrected) + " corrected late, " + summary(done));
+    }
+    for (size_t i = 0; i < notes.size(); i++) outcome.detail += (i ? "; " : "") + notes[i];
+  });
+}
+
 // Output buffer held so a finished codeword must wait to unload
 void Suite::case_output_held() {
   run_case("output_held_full", [&](Outcome& outcome) {
@@ -581,8 +634,8 @@ void Suite::case_switch_during_unload() {
         if (!harness_.writer_busy() && in_core >= waiting && ready && harness_.idle() &&
             harness_.ibuf_free()) {
           harness_.step();
-          harness_.switch_profile(second);
           switched = harness_.cycle();
+          harness_.switch_profile(second);
           break;
         }
       }
@@ -786,6 +839,7 @@ int Suite::run() {
   case_limit_uncorrectable();
   case_idle_short_unload();
   case_check_beside_next_decode();
+  case_check_short_unload_back_to_back();
   case_output_held();
   case_switch_during_unload();
   case_reset();

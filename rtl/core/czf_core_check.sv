@@ -234,6 +234,15 @@ module czf_core_check
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> (hard_wr_en == '0))
   else $error("czf_core_check: hard decisions written during a check");
 
+  // First read comes two cycles after the last write, the RAM is not write-through
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_assert_lane
+    assert property (@(posedge clk) disable iff (!rst_n)
+        read_en[lane] |-> !hard_wr_en[lane] && !$past(
+        hard_wr_en[lane]
+    ))
+    else $error("czf_core_check: lane %0d read beside a hard decision write", lane);
+  end
+
   // Every layer has at least one entry
   assert property (@(posedge clk) disable iff (!rst_n) load_layer |=> (layer_width != '0))
   else $error("czf_core_check: empty layer");
