@@ -192,8 +192,10 @@ meets other work.
        release as before, so the check copy is never overwritten while a
        result waits.
    * - Profile switch
-     - ``idle`` stays low while the check runs, so no broadcast rewrites the
-       check schedule and the header (``Z``, ``mb``) holds until it ends.
+     - ``idle`` stays low from the unload start until ``checked`` rises,
+       because the unload stages hand over to the check without a gap. No
+       broadcast can then rewrite the check schedule, and the header (``Z``,
+       ``mb``) holds until the check ends.
    * - Reset during a check
      - The check and the result are dropped with the codeword.
 
@@ -225,7 +227,8 @@ Interface timing
        cycles after it
    * - ``idle`` high
      - No codeword queued, decoding, waiting for the output buffer, in the
-       unload or in the final check
+       unload or in the final check. After a codeword at the limit, ``idle``
+       rises no earlier than the cycle in which ``res.checked`` is set
    * - ``iteration_start``
      - The cycle in which processing position 0 first issues, every iteration
 

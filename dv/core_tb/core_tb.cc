@@ -81,6 +81,7 @@ class Suite {
   void case_idle_short_unload();
   void case_check_beside_next_decode();
   void case_check_short_unload_back_to_back();
+  void case_switch_after_limit();
   void case_output_held();
   void case_switch_during_unload();
   void case_reset();
@@ -579,6 +580,69 @@ void Suite::case_check_short_unload_back_to_back() {
   });
 }
 
+// Broadcast of a profile with another Z and mb in the first cycle idle rises after a
+// codeword at the limit
+void Suite::case_switch_after_limit() {
+  run_case("switch_after_limit", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_switch_after_limit"));
+    std::vector<std::string> notes;
+    for (int round = 0; round < 4; round++) {
+      czf::Profile first = profile_shared_all(rng, 64, 8);
+      czf::Profile second = round % 2 ? profile_z17_shift16(rng) : czf::default_profile();
+      if (round >= 2) std::swap(first, second);
+      if (!load(outcome, first, "round " + std::to_string(round))) return;
+
+      // Watch idle from the commit on and switch in the cycle it rises
+      Job job = make_job("limit before switch", first, noise_llrs(first, rng), rng);
+      job.release_delay = 0;
+      harness_.queue(job);
+      bool was_idle = true;
+      bool committed = false;
+      long switched = -1;
+      long limit = harness_.cycle() + 3000;
+      while (harness_.cycle() < limit) {
+        harness_.step();
+        bool idle = harness_.idle();
+        if (!idle) committed = true;
+        if (committed && idle && !was_idle) {
+          if (harness_.writer_busy() || !harness_.ibuf_free()) {
+            outcome.fail("idle rose with the input buffer busy");
+            break;
+          }
+          switched = harness_.cycle();
+          harness_.switch_profile(second);
+          break;
+        }
+        was_idle = idle;
+      }
+      if (!harness_.run_until_done(kWatchdog)) outcome.fail("hang after the switch");
+      std::vector<Job> done = harness_.finished();
+      harness_.finished().clear();
+      for (const auto& one : done) {
+        for (const auto& text : one.errors) outcome.fail(one.name + ": " + text);
+      }
+      if (done.size() != 1) {
+        outcome.fail(std::to_string(done.size()) + " codewords returned in round " + std::to_string(round));
+        continue;
+      }
+      if (done[0].expect.stop_position >= 0) outcome.fail("noise input stopped early in round " + std::to_string(round));
+      if (switched < 0) {
+        outcome.fail("idle never rose in round " + std::to_string(round));
+        continue;
+      }
+      if (done[0].checked_cycle < 0 || done[0].checked_cycle > switched) {
+        outcome.fail("idle rose before the final check ended in round " + std::to_string(round));
+      }
+      notes.push_back("Z " + std::to_string(first.z) + " to " + std::to_string(second.z) + ", broadcast " +
+                      std::to_string(switched - done[0].checked_cycle) + " cycles after checked was seen");
+
+      // The new profile must decode normally afterwards
+      run_jobs(outcome, {make_job("after the switch", second, awgn_codeword(second, 3.0, rng), rng)});
+    }
+    for (size_t i = 0; i < notes.size(); i++) outcome.detail += (i ? ", " : "") + notes[i];
+  });
+}
+
 // Output buffer held so a finished codeword must wait to unload
 void Suite::case_output_held() {
   run_case("output_held_full", [&](Outcome& outcome) {
@@ -840,6 +904,7 @@ int Suite::run() {
   case_idle_short_unload();
   case_check_beside_next_decode();
   case_check_short_unload_back_to_back();
+  case_switch_after_limit();
   case_output_held();
   case_switch_during_unload();
   case_reset();

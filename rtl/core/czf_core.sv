@@ -268,4 +268,13 @@ module czf_core
       .obuf_data        (obuf_data)
   );
 
+`ifndef SYNTHESIS
+  // Broadcast and header held from the unload start until the check ends
+  assert property (@(posedge clk) disable iff (!rst_n)
+      unload_start || unload_active || check_busy |-> !sched_valid && $stable(
+      hdr
+  ))
+  else $error("czf_core: schedule or header written while a final check is pending or running");
+`endif
+
 endmodule
