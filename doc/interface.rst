@@ -325,9 +325,18 @@ satisfy every check. The reported ``iterations`` is the iteration in which the
 deciding layer ran (1 for the first). If the iteration limit is reached with no
 stop, ``iterations`` is the limit, and the codeword is marked uncorrectable
 exactly when the final hard decisions fail some check of the profile. This
-last check runs while the payload streams out, so the flag is given on the
-``tlast`` beat, which can wait for it. On the default code the check ends
-before the last beat is due.
+last check runs after the decoding core has its result, so the flag is given
+on the ``tlast`` beat, and the packet's last read waits for the check to end.
+
+The check takes a fixed time. Let the width of a layer be the largest number of
+its column blocks ``j`` that share one value of ``j mod 8``, and let ``W_total``
+be the sum of the widths of the profile's ``mb`` layers (20 on the default
+code). The check of a codeword that reached the limit ends ``W_total + 4``
+cycles after the core has its result, and the ``tlast`` beat can be held until then,
+plus the usual latency from the last read to the last beat. On the default code
+the check ends before the last read is due, so no packet is held. On a profile
+with few beats per packet and many layers, the hold adds latency. The core
+starts its next codeword while the check runs.
 
 The hard decisions are the sign bits of the final APP values. The
 ``corrected`` count is the number of the ``n`` codeword bits (parity included)
