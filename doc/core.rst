@@ -142,7 +142,11 @@ check runs. In the cycle of the last unload read, a queued codeword starts, so
 its first layer overlaps the rest of the unload.
 
 The final check starts in the cycle of the last write to the check hard
-decisions, and only for a codeword that reached the limit. It walks the layers
+decisions, and only for a codeword that reached the limit. It loads the first
+layer in the next cycle and reads the check hard decisions from the cycle
+after, two cycles after the last write, so the store needs no write-through.
+This also holds at nb 8, where the only unload write is the last one, and for a
+layer list that starts with parity blocks. The check walks the layers
 in processing order with the layer list of the check schedule. Each cycle every
 lane reads the block of its next entry, rotates it by the entry's shift with a
 one-bit QSN (stage K1) and the eight rotated blocks are added modulo 2 into the
@@ -188,8 +192,10 @@ meets other work.
        release as before, so the check copy is never overwritten while a
        result waits.
    * - Profile switch
-     - ``idle`` stays low while the check runs, so no broadcast rewrites the
-       check schedule and the header (``Z``, ``mb``) holds until it ends.
+     - ``idle`` stays low from the unload start until ``checked`` rises,
+       because the unload stages hand over to the check without a gap. No
+       broadcast can then rewrite the check schedule, and the header (``Z``,
+       ``mb``) holds until the check ends.
    * - Reset during a check
      - The check and the result are dropped with the codeword.
 
@@ -221,7 +227,8 @@ Interface timing
        cycles after it
    * - ``idle`` high
      - No codeword queued, decoding, waiting for the output buffer, in the
-       unload or in the final check
+       unload or in the final check. After a codeword at the limit, ``idle``
+       rises no earlier than the cycle in which ``res.checked`` is set
    * - ``iteration_start``
      - The cycle in which processing position 0 first issues, every iteration
 
