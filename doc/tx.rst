@@ -178,8 +178,8 @@ placement is a 9-level shift of 128 bits, in parallel with the long placers.
 
 The plan of a short beat is a chain of about five 16-bit additions,
 comparisons and selections (start plus offset, clipping to the beat, the
-alignment word, the payload count and its running sums). Its depth has not
-been checked by synthesis.
+alignment word, the payload count and its running sums). It is the framer's
+longest path and misses the clock period (see Known limitations).
 
 Interfaces
 ----------
@@ -428,11 +428,21 @@ Known limitations
 * In the layout build two runs of a long profile share a piece only when the
   second starts late enough in the beat, for the Z ranges given under
   Encoder. None of the profiles measured missed line rate.
-* The framer and the gearbox met 533 MHz after synthesis at full size, with
-  a worst slack of 509 ps and 456 ps before placement (``make synth``, runs
-  ``czf_tx_framer`` and ``czf_tx_gearbox``), before the short path was added.
-  They have not been synthesized since, and the short encoder has never been
-  synthesized. The encoder has not been timed.
+* The framer misses 533 MHz at full size since the short path was added. Its
+  worst slack before placement is -178 ps (``make synth``, run
+  ``czf_tx_framer``, 509 ps before the short path), on the plan of a short
+  beat from the codeword start to the payload count of the piece. Keeping the
+  three codewords' positions in registers, instead of adding the offsets to
+  the start in the plan, would take one adder off that path. This has not
+  been done.
+* The short encoder meets 533 MHz at full size with a worst slack of 680 ps
+  before placement, in 172,844 cells and 14,981 um2 (``make synth
+  SYN_RUNS_FULL=czf_tx_short_encoder SYN_F_czf_tx_short_encoder="rtl/common.f
+  rtl/tx.f"``, because the default run list does not name it).
+* The gearbox met 533 MHz at full size with a worst slack of 456 ps before
+  placement (``make synth``, run ``czf_tx_gearbox``) before the short
+  placement was added, and has not been timed since. The encoder has not been
+  timed.
   Its control in E0 is the likely long path. The E3 input register holds
   every rotated block (16,384 flops at full size), which could be dropped if
   rotation and accumulation fit in one cycle.
