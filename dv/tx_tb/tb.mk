@@ -5,7 +5,7 @@ TX_TB_BUILD := build/tx
 TX_TB_TOP := czf_tx_harness
 TX_TB_RTL := rtl/czf_pkg.sv rtl/common/czf_fifo.sv -f rtl/tx.f $(TX_TB_DIR)/czf_tx_harness.sv
 TX_TB_SOURCES = $(wildcard $(TX_TB_DIR)/*.cc) \
-	$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc))
+	$(or $(MODEL_SRCS),$(filter-out dv/model/model_selftest.cc dv/model/accuracy.cc,$(wildcard dv/model/*.cc)))
 TX_TB_VERILATOR_FLAGS := --cc --exe --build -j 2 --top-module $(TX_TB_TOP) \
 	--assert --x-assign unique --x-initial unique -Wno-fatal \
 	-CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath $(TX_TB_DIR))"

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <cstdlib>
 #include <functional>
 #include <memory>
 #include <string>
@@ -730,10 +731,19 @@ int main(int argc, char** argv) {
     if (arg.rfind("+case=", 0) == 0) only.push_back(arg.substr(6));
   }
 
+  // Mutant runs stop at the first failing case
+  const char* stop_first_env = std::getenv("TX_TB_STOP_FIRST");
+  const bool stop_first = stop_first_env != nullptr && std::string(stop_first_env) == "1";
+
   int passed = 0;
   int failed = 0;
+  int not_run = 0;
   for (const auto& [name, run] : cases) {
     if (!only.empty() && std::find(only.begin(), only.end(), name) == only.end()) continue;
+    if (stop_first && failed > 0) {
+      not_run++;
+      continue;
+    }
     context->errorCount(0);
     Result result;
     try {
@@ -747,6 +757,11 @@ int main(int argc, char** argv) {
     std::fflush(stdout);
     (result.pass ? passed : failed)++;
   }
-  std::printf("%s: %d passed, %d failed\n", suite.c_str(), passed, failed);
+  if (not_run > 0) {
+    std::printf("%s: %d passed, %d failed, %d not run after the first failure\n", suite.c_str(), passed, failed,
+                not_run);
+  } else {
+    std::printf("%s: %d passed, %d failed\n", suite.c_str(), passed, failed);
+  }
   return failed == 0 ? 0 : 1;
 }
