@@ -427,7 +427,11 @@ Known limitations
 
 * In the layout build two runs of a long profile share a piece only when the
   second starts late enough in the beat, for the Z ranges given under
-  Encoder. None of the profiles measured missed line rate.
+  Encoder. Such a profile misses line rate there. The top-level testbench
+  measured the line busy 72 % of the cycles at Z = 17, ``mb`` = 4,
+  ``nb`` = 20 in the layout build (``make test-top-layout``, case
+  ``rate_tx_z17``). None of the profiles of ``make test-tx`` missed line
+  rate.
 * The framer misses 533 MHz at full size since the short path was added. Its
   worst slack before placement is -178 ps (``make synth``, run
   ``czf_tx_framer``, 509 ps before the short path), on the plan of a short
@@ -441,11 +445,11 @@ Known limitations
   rtl/tx.f"``, because the default run list does not name it).
 * The gearbox met 533 MHz at full size with a worst slack of 456 ps before
   placement (``make synth``, run ``czf_tx_gearbox``) before the short
-  placement was added, and has not been timed since. The encoder has not been
-  timed.
-  Its control in E0 is the likely long path. The E3 input register holds
-  every rotated block (16,384 flops at full size), which could be dropped if
-  rotation and accumulation fit in one cycle.
+  placement was added, and has not been timed since.
+* The encoder has not been timed. Its control in E0 is the likely long path.
+  The E3 input register holds every rotated block (16,384 flops at full
+  size), which could be dropped if rotation and accumulation fit in one
+  cycle.
 * ``tx_held`` and ``tx_idle`` wait for the last line beat to leave the output
   register, so a stalled line delays a switch.
 
