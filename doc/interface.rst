@@ -236,7 +236,11 @@ superframe whose alignment word was checked in lock, without loss, is delivered
 whole. The superframe at which lock is lost is not delivered. In hunt and
 presync nothing is delivered and input is accepted every cycle. In lock the
 framer stalls its input (``s_axis_llr_tready`` low) when the decoders cannot
-take more codewords.
+take more codewords. Small circulants can also stall it, because at most eight
+column blocks of one codeword are written per cycle. A profile with ``Z*nb``
+below ``256*ceil(nb/8)`` cannot be taken at the line rate, and some profiles
+with ``Z`` from 33 to 56 lose a few percent, depending on the alignment
+offset.
 
 In every delivered superframe the ``L`` alignment positions of codeword 0 are
 replaced by LLRs of magnitude 15 with the known sign (+15 for a word bit of 0,

@@ -10,9 +10,10 @@ FRAMER_TB_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+7
 
 $(FRAMER_TB_BIN): $(FRAMER_TB_RTL) $(FRAMER_TB_SOURCES) $(FRAMER_TB_DIR)/framer_bench.h $(MODEL_HDRS) rtl/rx.f
 	@mkdir -p $(FRAMER_TB_BUILD)
-	$(VERILATOR) --cc --exe --build -j 3 --top-module $(FRAMER_TB_TOP) --assert \
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module $(FRAMER_TB_TOP) --assert \
 		--x-assign unique --x-initial unique -Wno-fatal \
-		-CFLAGS "-std=c++17 -O2 -I$(abspath $(MODEL_DIR))" \
+		-CFLAGS "-std=c++17 -I$(abspath $(MODEL_DIR))" \
+		-MAKEFLAGS "OPT_FAST=-O2 OPT_GLOBAL=-O2 OPT_SLOW=-O0" \
 		-Mdir $(FRAMER_TB_BUILD) -o Vframer_tb $(FRAMER_TB_RTL) $(abspath $(FRAMER_TB_SOURCES)) \
 		> $(FRAMER_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(FRAMER_TB_BUILD)/build.log; exit 1)
 

@@ -469,14 +469,15 @@ module czf_rx_framer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_held <= 1'b0;
-      rx_idle <= 1'b1;
     end else begin
       rx_held <= rx_hold && (out_count == '0) && !beat_valid
           && ((parked && align_pending && stage_valid[STAGES-1])
           || (((state == RX_HUNT) || (state == RX_OFF)) && !align_active));
-      rx_idle <= (state == RX_OFF) && drained && (out_count == '0);
     end
   end
+
+  // Idle in the same cycle as the state, from flops only
+  assign rx_idle  = (state == RX_OFF) && drained && (out_count == '0);
 
   assign rx_state = state;
 
