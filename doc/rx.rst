@@ -90,7 +90,8 @@ and continues over every superframe that is delivered after it, because
 superframes follow each other on the line with no gap. Codeword and superframe
 boundaries can therefore fall anywhere in a beat, and the dispatcher finds
 them from ``n``. A run ends at the start of a superframe that is not
-delivered, at a stop and at a hold. The beat fields are:
+delivered, at a stop, at a hold and at a check that has to wait for the next
+beat. The beat fields are:
 
 .. list-table::
    :header-rows: 1
