@@ -194,13 +194,16 @@ The input keeps the line rate when the cores keep up and both of these hold:
   writes eight blocks at most, this needs ``Z*nb >= 256*ceil(nb/8)``, which
   fails for some profiles with ``Z`` below 57 and for every profile with ``Z``
   below 32.
-* The two-beat window lets a step take more than a beat often enough. For
-  ``Z`` from 33 to 56 it does not always, depending on the profile and on the
-  run's start position. A cycle model of the stepping rule predicts 0.9615 at
-  ``Z`` = 40, ``nb`` = 20 with the run starting at LLR 96 of a beat, and the
-  testbench measures 0.9617 there (``rate_z40_window``). The same model with a
-  third beat in the window keeps the line rate for every profile that meets
-  the first condition.
+* The two-beat window lets a step take more than a beat often enough. A
+  cycle model of the stepping rule, run for every profile that meets the
+  first condition with the run starting at LLR 0 of a beat, finds losses only
+  for ``Z`` from 33 to 56, the largest at ``Z`` = 40, ``nb`` = 20 (0.954).
+  The loss depends on the run's start position. For ``Z`` = 40, ``nb`` = 20,
+  the only profile checked at every start position, it is lost at the 8
+  positions that are multiples of 32. At LLR 96 the model gives 0.9615 and
+  the testbench measures 0.9617 (``rate_z40_window``). The same model with a
+  third beat in the window keeps the line rate for every such profile at LLR
+  0.
 
 A codeword that takes a single step can start at most every other cycle,
 because of the core choice below.
