@@ -199,7 +199,7 @@ The input keeps the line rate when the cores keep up and both of these hold:
   first condition with the run starting at LLR 0 of a beat, finds losses only
   for ``Z`` from 33 to 56, the largest at ``Z`` = 40, ``nb`` = 20 (0.954).
   The loss depends on the run's start position. For ``Z`` = 40, ``nb`` = 20,
-  the only profile checked at every start position, it is lost at the 8
+  the only profile checked at every start position, the rate drops at the 8
   positions that are multiples of 32. At LLR 96 the model gives 0.9615 and
   the testbench measures 0.9617 (``rate_z40_window``). The same model with a
   third beat in the window keeps the line rate for every such profile at LLR
