@@ -2,6 +2,7 @@
 
 #include <chrono>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <set>
 #include <string>
@@ -32,6 +33,7 @@ static const std::set<std::string> kExpectedFailures = {
     "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
     "mode_rx_switch_after_loss",  // the test cannot keep six cores busy at the loss of lock
     "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
+    "rate_tx_z16_n128",           // line busy 0.5 of the cycles for a 128-bit codeword
     "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
     "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
 };
@@ -56,7 +58,11 @@ int main(int argc, char** argv) {
   int failed = 0;
   int expected_failures = 0;
   int elsewhere = 0;
+  int not_run = 0;
   std::vector<std::string> failures;
+
+  // Mutant runs end at the first unexpected failure to save time
+  const bool stop_first = std::getenv("TOP_TB_STOP_FIRST") != nullptr;
   for (const TestCase& test : cases) {
     if (!only.empty() && test.name.find(only) == std::string::npos) continue;
     if (placement(test) != here && !every_build) {
@@ -65,6 +71,10 @@ int main(int argc, char** argv) {
     }
     if (!options.long_run && !test.in_ci && only.empty()) {
       std::printf("top: %s: not run in CI, it is part of the long runs\n", test.name.c_str());
+      continue;
+    }
+    if (stop_first && failed) {
+      ++not_run;
       continue;
     }
 
@@ -111,10 +121,10 @@ int main(int argc, char** argv) {
                 kLayoutBuild ? "test-top" : "test-top-layout");
   std::printf("top: cases took %.0f s\n", suite_seconds);
   for (const std::string& name : failures) std::printf("top: failed: %s\n", name.c_str());
-  if (expected_failures)
-    std::printf("top: %d passed, %d failed, %d expected failures\n", passed, failed, expected_failures);
-  else
-    std::printf("top: %d passed, %d failed\n", passed, failed);
+  std::string tail;
+  if (expected_failures) tail += ", " + std::to_string(expected_failures) + " expected failures";
+  if (not_run) tail += ", " + std::to_string(not_run) + " not run after the first failure";
+  std::printf("top: %d passed, %d failed%s\n", passed, failed, tail.c_str());
   if (passed + failed + expected_failures == 0) {
     std::printf("top: no case ran on this build\n");
     return 1;

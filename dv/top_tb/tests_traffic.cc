@@ -645,6 +645,56 @@ void tx_rate_z17_n136(Bench& b, const Options&) {
   tx_rate(b, profile, 32L * 8 * profile.n() / kLine, "z17_n136");
 }
 
+// Profile of one line beat's half, as the transmit unit gives it (Z 16, nb 8, n 128)
+czf::Profile n128_profile() {
+  czf::Profile profile;
+  profile.z = 16;
+  profile.mb = 4;
+  profile.nb = 8;
+  profile.iter_limit = 8;
+  profile.offset = 1;
+  const std::vector<std::vector<czf::Entry>> rows = {
+      {{0, 3}, {2, 11}, {4, 5}, {5, 0}},
+      {{1, 7}, {3, 14}, {4, 0}, {5, 0}, {6, 0}},
+      {{0, 9}, {3, 2}, {6, 0}, {7, 0}},
+      {{1, 12}, {2, 6}, {4, 5}, {7, 0}},
+  };
+  for (int r = 0; r < 4; ++r) {
+    profile.order[r] = r;
+    profile.weight[r] = static_cast<int>(rows[r].size());
+    for (size_t e = 0; e < rows[r].size(); ++e) profile.entry[r][e] = rows[r][e];
+  }
+  return profile;
+}
+
+void tx_rate_z16_n128(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  czf::Profile profile = n128_profile();
+  czf::FramerSettings framer = framer_with_len(48);
+  b.write_framer(framer);
+  use_profile(b, 1, profile, true, false);
+  b.clear_records();
+  b.write(kRegCtrl, 1);
+  b.txp.on = true;
+
+  // Count busy cycles over 4,000 cycles after two superframes
+  const size_t warm_beats = 2 * 8 * static_cast<size_t>(profile.n()) / kLine;
+  b.require(b.wait_for([&] { return b.txc.cycles.size() >= warm_beats; }, 20000), "line never started");
+  const long window = 4000;
+  long start = b.cycle;
+  size_t before = b.txc.cycles.size();
+  b.run(window);
+  double busy = static_cast<double>(b.txc.cycles.size() - before) / static_cast<double>(window);
+  std::printf("  window from cycle %ld, %zu line beats in %ld cycles\n", start, b.txc.cycles.size() - before,
+              window);
+  target(b, "tx_line_busy_z16_n128", busy, "of cycles", 1.0, true);
+  b.txp.on = false;
+  b.run(4);
+  TxCheck check = check_tx_line(b, {&profile}, framer, b.txp.taken, 0, b.txc.line, b.txc.marks, 0,
+                                static_cast<long>(b.txc.line.size()), "z16_n128");
+  std::printf("  %d superframes checked against the model\n", check.superframes);
+}
+
 void rx_rate(Bench& b, int z) {
   b.reset_and_wait_ready();
   czf::Profile profile = make_profile(z, 4, z == 64 ? 32 : 16, 2, b.data_rng);
@@ -1280,6 +1330,7 @@ const std::vector<TestCase>& traffic_tests() {
       {"rate_tx_z100", tx_rate_z100, true, 30000},
       {"rate_tx_z256", tx_rate_z256, true, 30000},
       {"rate_tx_z17_n136", tx_rate_z17_n136, true, 30000},
+      {"rate_tx_z16_n128", tx_rate_z16_n128, true, 30000},
       {"rate_rx_z64", rx_rate_z64, true, 60000},
       {"rate_rx_z128", rx_rate_z128, true, 60000},
       {"mon_stats_snapshot", stats_snapshot, true, 60000},
