@@ -12,31 +12,24 @@
 
 using namespace top_tb;
 
-// Unmarked cases that need the full-size build although their name places them on the layout build
-static const std::set<std::string> kFullSizeByName = {
-    "reg_validation_codes",  // expects the default code in a profile to validate, which needs Z_MAX 256
-};
-
-// Place a case that its file leaves unmarked
-static Build placement(const TestCase& test) {
-  if (test.build != Build::kUnmarked) return test.build;
-  if (kFullSizeByName.count(test.name)) return Build::kFull;
-  for (const char* prefix : {"reg_", "reset_"})
-    if (test.name.rfind(prefix, 0) == 0) return Build::kLayout;
-  return Build::kFull;
-}
-
 // Cases the integrator has listed as known issues
 static const std::set<std::string> kExpectedFailures = {
+    "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
+    "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
+    "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
+    "rate_tx_z16_n128",           // line busy 0.5 of the cycles for a 128-bit codeword
     "reg_access_rules",           // RX_IDLE rises a cycle after RX_STATE on a disable in hunt
     "rate_rx_z64",                // receive input measured at 0.9996 beats per cycle
     "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
     "mode_rx_switch_after_loss",  // the test cannot keep six cores busy at the loss of lock
-    "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
-    "rate_tx_z16_n128",           // line busy 0.5 of the cycles for a 128-bit codeword
-    "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
-    "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
 };
+
+// Place a case that its file leaves unmarked. Register cases stay on the full-size build until
+// they are marked, because the layout build starts with no profile on either side.
+static Build placement(const TestCase& test) {
+  if (test.build != Build::kUnmarked) return test.build;
+  return test.name.rfind("reset_", 0) == 0 ? Build::kLayout : Build::kFull;
+}
 
 int main(int argc, char** argv) {
   Options options;
