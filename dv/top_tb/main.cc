@@ -2,6 +2,7 @@
 
 #include <chrono>
 #include <cstdio>
+#include <cstdlib>
 #include <cstring>
 #include <set>
 #include <string>
@@ -12,29 +13,16 @@
 using namespace top_tb;
 namespace top_tb { const std::vector<TestCase>& mode_tests(); }
 
-// Unmarked cases that need the full-size build although their name places them on the layout build
-static const std::set<std::string> kFullSizeByName = {
-    "reg_validation_codes",  // expects the default code in a profile to validate, which needs Z_MAX 256
-};
-
-// Place a case that its file leaves unmarked
-static Build placement(const TestCase& test) {
-  if (test.build != Build::kUnmarked) return test.build;
-  if (kFullSizeByName.count(test.name)) return Build::kFull;
-  for (const char* prefix : {"reg_", "reset_"})
-    if (test.name.rfind(prefix, 0) == 0) return Build::kLayout;
-  return Build::kFull;
-}
-
 // Cases the integrator has listed as known issues
 static const std::set<std::string> kExpectedFailures = {
-    "reg_access_rules",           // RX_IDLE rises a cycle after RX_STATE on a disable in hunt
-    "rate_rx_z64",                // receive input measured at 0.9996 beats per cycle
-    "rate_rx_z128",               // receive input measured at 0.9996 beats per cycle
-    "rate_tx_z17_n136",           // line busy 0.426 of the cycles for a 136-bit codeword
-    "target_throughput_late",     // 99.57 Gb/s for codewords corrected in their last iteration
-    "target_latency_late",        // 340 cycles for codewords corrected in their last iteration
 };
+
+// Place a case that its file leaves unmarked. Register cases stay on the full-size build until
+// they are marked, because the layout build starts with no profile on either side.
+static Build placement(const TestCase& test) {
+  if (test.build != Build::kUnmarked) return test.build;
+  return test.name.rfind("reset_", 0) == 0 ? Build::kLayout : Build::kFull;
+}
 
 int main(int argc, char** argv) {
   Options options;
@@ -57,7 +45,11 @@ int main(int argc, char** argv) {
   int failed = 0;
   int expected_failures = 0;
   int elsewhere = 0;
+  int not_run = 0;
   std::vector<std::string> failures;
+
+  // Mutant runs end at the first unexpected failure to save time
+  const bool stop_first = std::getenv("TOP_TB_STOP_FIRST") != nullptr;
   for (const TestCase& test : cases) {
     if (!only.empty() && test.name.find(only) == std::string::npos) continue;
     if (placement(test) != here && !every_build) {
@@ -66,6 +58,10 @@ int main(int argc, char** argv) {
     }
     if (!options.long_run && !test.in_ci && only.empty()) {
       std::printf("top: %s: not run in CI, it is part of the long runs\n", test.name.c_str());
+      continue;
+    }
+    if (stop_first && failed) {
+      ++not_run;
       continue;
     }
 
@@ -112,10 +108,10 @@ int main(int argc, char** argv) {
                 kLayoutBuild ? "test-top" : "test-top-layout");
   std::printf("top: cases took %.0f s\n", suite_seconds);
   for (const std::string& name : failures) std::printf("top: failed: %s\n", name.c_str());
-  if (expected_failures)
-    std::printf("top: %d passed, %d failed, %d expected failures\n", passed, failed, expected_failures);
-  else
-    std::printf("top: %d passed, %d failed\n", passed, failed);
+  std::string tail;
+  if (expected_failures) tail += ", " + std::to_string(expected_failures) + " expected failures";
+  if (not_run) tail += ", " + std::to_string(not_run) + " not run after the first failure";
+  std::printf("top: %d passed, %d failed%s\n", passed, failed, tail.c_str());
   if (passed + failed + expected_failures == 0) {
     std::printf("top: no case ran on this build\n");
     return 1;
