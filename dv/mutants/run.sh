@@ -73,6 +73,7 @@ binary_for() {
     test-tx) echo build/tx/full/Vtx_tb ;;
     test-framer) echo build/framer_tb/Vframer_tb ;;
     test-top-layout) echo build/top_tb/layout/Vtop ;;
+    test-top) echo build/top_tb/full/Vtop ;;
     *) return 1 ;;
   esac
 }
