@@ -119,7 +119,9 @@ run_one() {
   git ls-files -z | tar --null -T - -cf - | tar -xf - -C "$copy"
 
   # Find the drawn line again by its text if lines have moved
-  if [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
+  if [ "$file" = - ]; then
+    :
+  elif [ "$(sed -n "${line}p" "$copy/$file")" != "$old" ]; then
     local matches
     matches=$(OLD="$old" awk '$0 == ENVIRON["OLD"] { print NR }' "$copy/$file")
     if [ -z "$matches" ]; then
@@ -132,8 +134,10 @@ run_one() {
   fi
 
   # Plant the fault
-  NEW="$new" awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
-    "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"
+  if [ "$file" != - ]; then
+    NEW="$new" awk -v line="$line" 'NR == line { print ENVIRON["NEW"]; next } { print }' \
+      "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"
+  fi
 
   # Build and run the target, ending the framer and top-level testbenches at their first failed case
   local make_target binary
@@ -159,7 +163,14 @@ run_one() {
   times > "$log.times"
   cpu=$(tail -1 "$log.times" | awk '{ split($1, u, /[ms]/); split($2, k, /[ms]/); printf "%d", u[1] * 60 + u[2] + k[1] * 60 + k[2] }')
   rm -f "$log.times"
-  echo "mutant $id: $(classify "$status" "$log" "$copy/$binary") $make_target $file:$line, $((SECONDS - started)) s, cpu $cpu s"
+  local result
+  result=$(classify "$status" "$log" "$copy/$binary")
+  if [ "$file" = - ]; then
+    result=${result/#SURVIVED/PASSED}
+    echo "baseline $target: ${result/#KILLED/FAILED}, $make_target, $((SECONDS - started)) s, cpu $cpu s"
+  else
+    echo "mutant $id: $result $make_target $file:$line, $((SECONDS - started)) s, cpu $cpu s"
+  fi
   rm -rf "$copy"
 }
 
@@ -176,10 +187,26 @@ selected() {
   return 1
 }
 
-# Run the selected rows in parallel
+# Run each selected target once without a fault. This checks that the target
+# passes, since a fault in a failing test proves nothing, and fills the compiler
+# cache, so the copies that follow rebuild only what their fault changes.
 echo "mutants: ${selection[*]:-every row}, $jobs at a time, $MUTANT_BUILD_JOBS build jobs each, time limit $MUTANT_TIMEOUT s"
-grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
-  selected "$id" "$target" || continue
+rows=$(grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
+  selected "$id" "$target" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$target"
+done)
+baselines=$work/baselines-$name.txt
+printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print $6 }' | sort -u | while read -r target; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "base-$target" - 0 - - "$target"
+done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$baselines"
+failing=$(awk '$3 != "PASSED," { sub(/:$/, "", $2); print $2 }' "$baselines")
+for target in $failing; do
+  echo "mutants: $target does not pass without a fault, so its mutants are not run"
+done
+
+# Run the selected rows in parallel
+printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new target; do
+  [ -n "$id" ] || continue
+  printf '%s\n' $failing | grep -qx -- "$target" && continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
 done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
@@ -199,8 +226,8 @@ done < "$results"
 killed=$(grep -c ': KILLED' "$results" || true)
 total=$(grep -c '^mutant ' "$results" || true)
 echo "mutants: $total run, $killed killed, $((total - killed)) not killed, $unexpected unexpected"
-if [ "$total" -eq 0 ]; then
+if [ -z "$rows" ]; then
   echo "mutants: no row matched '${selection[*]}'" >&2
   exit 1
 fi
-[ "$unexpected" -eq 0 ]
+[ "$unexpected" -eq 0 ] && [ -z "$failing" ]
