@@ -7,8 +7,9 @@ mutants:
 # Run every share in one pool, which CI starts once the unit tests have passed
 MUTANT_CI_TARGETS ?= test-core test-tx test-framer test-top
 MUTANT_CI_JOBS ?= 6
+MUTANT_CI_TIMEOUT ?= 1800
 mutants-ci:
-	MUTANT_JOBS=$(MUTANT_CI_JOBS) bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
+	MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
 
 # Check how the runner sorts a crash, a build error, a time-out, a missing line,
 # an exit without a count, the watchdog and an assertion
