@@ -139,7 +139,7 @@ run_one() {
       "$copy/$file" > "$copy/$file.mutated" && mv "$copy/$file.mutated" "$copy/$file"
   fi
 
-  # Build and run the target, ending the framer and top-level testbenches at their first failed case
+  # Build and run the target, asking the framer, transmit and top-level testbenches to end at their first failed case
   local make_target binary
   make_target=$(target_for "$target")
   binary=$(binary_for "$make_target") || { echo "mutant $id: ERROR (no binary known for $make_target)"; return 0; }
@@ -148,7 +148,7 @@ run_one() {
     rm -rf "$copy"
     return 0
   fi
-  FRAMER_TB_STOP_FIRST=1 TOP_TB_STOP_FIRST=1 timeout -k 60 "$MUTANT_TIMEOUT" \
+  FRAMER_TB_STOP_FIRST=1 TOP_TB_STOP_FIRST=1 TX_TB_STOP_FIRST=1 timeout -k 60 "$MUTANT_TIMEOUT" \
     make -C "$copy" JOBS="$MUTANT_BUILD_JOBS" "$make_target" > "$log" 2>&1 &
 
   # End the build and test too if the runner is stopped, since timeout gives them a process group of their own
