@@ -1,6 +1,6 @@
 # Layout with the OpenROAD flow, unit by unit
 
-PNR_UNITS ?= czf_regs czf_qsn_stage
+PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 

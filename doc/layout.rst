@@ -1,0 +1,191 @@
+Layout
+======
+
+``make pnr`` lays out parts of the design in the layout configuration (two
+cores, ``Z_MAX`` 64) with the stock OpenROAD flow on ASAP7, one unit at a time,
+and then checks the flow's reports. It runs outside CI. You need the flow
+installed in ``$FLOW_HOME``, and each layout writes its results, reports and
+logs under ``build/pnr/``, with the flow's output in ``build/pnr/<unit>.log``.
+A single unit is laid out with ``make pnr-<unit>``, and ``make pnr`` lays out
+every unit in ``PNR_UNITS`` and ends with the check.
+
+Flow settings
+-------------
+
+Every layout uses the same ``syn/pnr/config.mk`` and ``syn/pnr/czf.sdc``, and
+the unit is chosen with ``CZF_UNIT``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Front end
+     - ``SYNTH_HDL_FRONTEND = slang``, with ``CZF_LAYOUT`` defined
+   * - Synthesis
+     - ``SYNTH_ARGS = -noabc`` (the flow's own mapped ``abc`` still runs), no
+       adder map file
+   * - Corners
+     - ``WC`` (SS, 0.63 V, 100 C) for the flow, ``WC`` and ``BC`` (FF, 0.77 V,
+       25 C) for every timing report
+   * - Floorplan
+     - 40% core utilization, square core, 2 um margin, placement density 0.60
+   * - Macros
+     - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
+   * - Clock
+     - ``clk`` at 1875 ps
+   * - Ports
+     - Input and output delays of 400 ps (maximum) and 50 ps (minimum) on every
+       port except ``clk``, including ``rst_n``
+
+The constraints have no timing exception. The reset is timed like any other
+input, so the recovery and removal checks of the asynchronous resets are part
+of the slacks below.
+
+RAM macros
+----------
+
+A store behind ``czf_ram_1r1w`` with more than 4,096 bits is too large for the
+flow as flops. In a unit that needs macros the layout reads
+``syn/pnr/czf_ram_1r1w.sv`` in place of the RTL wrapper. It tiles such a store
+with ``fakeregfile_128x64`` macros (one write and one read port, 128 words of
+64 bits), in banks of 128 words and columns of 64 bits, and keeps smaller stores
+in flops. The read data comes straight from the macro through the bank select,
+and a write-through store forwards the write data from a register of its own.
+
+The macro has a LEF and a Liberty view only, so ``syn/pnr/fakeregfile_128x64.sv``
+is the simulation model. It takes both enables as active high, returns the old
+word when a row is read and written in the same cycle, and holds its read data
+between reads. ``make pnr-ram-check`` runs the layout wrapper with this model
+against the RTL wrapper for 20,000 cycles of mixed reads and writes on four
+shapes (512 x 15, 9 x 652 with write-through, 300 x 100 with write-through and
+8 x 64 in flops) and fails on any difference in the read data.
+
+Checks
+------
+
+After the final report of each layout the flow runs ``syn/pnr/corners.tcl``,
+which writes the worst setup and hold slack of each corner with the extracted
+parasitics, the number of signal nets that have two or more pins and no wire,
+and the number of macros to ``6_czf_corners.rpt``. It also keeps the worst setup
+and hold path of each corner beside it. ``syn/pnr/check.py`` then reads that
+file, the router's violation count from ``5_2_route.json`` and the cell count
+from ``6_report.json``. It fails a unit on any of these:
+
+* an unrouted net,
+* a violation left by the detailed router,
+* a negative setup or hold slack at ``WC`` or ``BC``,
+* a report or a figure that is missing or cannot be parsed.
+
+Units
+-----
+
+The whole top is far past the 40,000 cells that one layout may have, so the
+layouts go unit by unit. The cell counts at the layout size come from
+``make synth`` (see Synthesis and timing, Layout cell counts). A layout of
+60,000 cells needs about 18 GB of memory, which the build machines cannot give
+beside their other jobs, so a layout here is kept to about 30,000 cells.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells at the layout size
+     - Layout
+   * - ``czf_regs``
+     - 9,149
+     - Whole (``make pnr-czf_regs``)
+   * - ``czf_profile``
+     - 173,351 with its four 512 x 15 profile tables in flops (30,720 of its
+       32,622 flops). With the tables in 16 macros the count is not measured.
+     - Whole with macros (``make pnr-czf_profile``)
+   * - ``czf_core`` (one core)
+     - 368,971 of logic outside the stores
+     - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
+       (``make pnr-czf_qsn_stage``)
+   * - ``czf_output``
+     - 41,036
+     - None
+   * - ``czf_dispatch``
+     - 146,593
+     - None
+   * - ``czf_tx``, ``czf_rx_framer``
+     - Not measured
+     - None
+
+``czf_qsn_stage`` (``syn/pnr/czf_qsn_stage.sv``) registers the header ``z``,
+the rotation and the APP word in front of ``czf_qsn`` and the rotated word
+behind it, as ``czf_core_dp`` does around each of its eight rotators.
+
+Results
+-------
+
+Slacks are in picoseconds, from the extracted parasitics of the final layout
+with propagated clocks. The cell count is the flow's count of standard cells
+after the final report, buffers and tap cells included.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Configuration
+     - Cells
+     - Macros
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+     - Router DRC
+     - Result
+     - Target
+   * - ``czf_regs``
+     - Whole, layout configuration
+     - 12,794 (9,686 after synthesis)
+     - 0
+     - 260.5
+     - 37.4
+     - 691.2
+     - 26.0
+     - 0
+     - Pass, every net routed
+     - ``make pnr-czf_regs``
+   * - ``czf_profile``
+     - Whole, layout configuration, 16 macros
+     - Not laid out
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not run to the end
+     - ``make pnr-czf_profile``
+   * - ``czf_qsn_stage``
+     - One lane of stage A at ``Z_MAX`` 64
+     - Not laid out
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not run
+     - ``make pnr-czf_qsn_stage``
+
+The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
+``prdata[14]``, through the read decode between the two port delays. Its worst
+hold path at ``BC`` runs from ``pwdata[9]`` to a ``ctrl`` register, and the
+reset's worst removal check at ``BC`` has 33.6 ps.
+The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
+96 minutes on a machine shared with other jobs.
+
+Known limits
+------------
+
+* The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
+  libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
+  two corners. The slacks at ``BC`` are taken as the flow reports them.
+* ``czf_profile`` and ``czf_qsn_stage`` have not been laid out yet, so
+  ``make pnr`` fails on their missing reports until they are.
+* No layout covers the decoder core beyond one stage A rotator, nor
+  ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
