@@ -97,7 +97,8 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
      - Whole (``make pnr-czf_regs``)
    * - ``czf_profile``
      - 173,351 with its four 512 x 15 profile tables in flops (30,720 of its
-       32,622 flops). With the tables in 16 macros the count is not measured.
+       32,622 flops), and 18,553 cells with the tables in 16 macros (the
+       synthesis step of ``make pnr-czf_profile``)
      - Whole with macros (``make pnr-czf_profile``)
    * - ``czf_core`` (one core)
      - 368,971 of logic outside the stores
@@ -151,7 +152,7 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_regs``
    * - ``czf_profile``
      - Whole, layout configuration, 16 macros
-     - Not laid out
+     - 18,553 after synthesis, macros included
      - 
      - 
      - 

@@ -195,6 +195,12 @@ section).
      - 125,234
      - 559.0
      - 771.1
+   * - ``full/czf_tx_framer``
+     - 32,131
+     - 2,048
+     - 3,014
+     - 509.3
+     - 747.6
    * - ``full/czf_tx_gearbox``
      - 137,465
      - 3,746
@@ -384,7 +390,9 @@ The other units measured at the layout size are ``czf_dispatch`` (146,593
 cells), ``czf_profile`` (173,351 cells and 32,622 flops, of which 30,720 hold
 its four profile tables of 512 x 15 bits), ``czf_output`` (41,036 cells) and
 ``czf_regs`` (9,149 cells). Only ``czf_regs`` is below 40,000 cells. The
-profile tables are above 1 kbit, so they can move into macros as well.
+profile tables are above 1 kbit, and with them in 16 register-file macros
+``czf_profile`` comes to 18,553 cells in the synthesis step of
+``make pnr-czf_profile`` (see Layout, Units).
 
 A flat synthesis of the layout core with flop arrays was also started. It
 reached 775,463 generic Yosys cells with 197,953 flops before mapping, and
@@ -395,9 +403,12 @@ Not run or not checked
 ----------------------
 
 * The full-size ``czf_core`` and ``czf_top``, for the reason given above.
-* Runs not made or not finished: the full-size ``czf_tx_framer``,
-  ``czf_rx_framer``, ``czf_dispatch`` and ``czf_profile``, and the
-  layout-size ``czf_tx`` and ``czf_rx_framer``. Their slacks and cell
-  counts are unknown. ``make synth`` runs them.
+* Runs not made or not finished: the full-size ``czf_rx_framer``,
+  ``czf_dispatch`` and ``czf_profile``, and the layout-size ``czf_tx`` and
+  ``czf_rx_framer``. Their slacks and cell counts are unknown. The
+  layout-size ``czf_rx_framer`` (20,644 flops) was still in abc after two
+  hours on the shared machine and was stopped. ``make synth`` runs them.
+* The full-size ``czf_encoder`` netlist is stale, as described above.
 * Hold timing, wire delay, clock skew and the recovery of the asynchronous
-  resets.
+  resets. The layouts check these for the units they cover (see Layout,
+  Results).
