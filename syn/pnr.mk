@@ -30,6 +30,6 @@ pnr-ram-check:
 	  > $(PNR_RAM_CHECK)/czf_ram_1r1w_rtl.sv
 	$(VERILATOR) --binary -j $(JOBS) --assert -Wno-fatal -Wno-lint -Wno-style \
 	  --Mdir $(PNR_RAM_CHECK)/obj --top-module czf_ram_check -o ram_check \
-	  syn/pnr/ram_check.sv syn/pnr/czf_ram_1r1w.sv syn/pnr/fakeregfile_128x64.sv \
+	  syn/pnr/ram_check.sv syn/pnr/czf_ram_pair.sv syn/pnr/czf_ram_1r1w.sv syn/pnr/fakeregfile_128x64.sv \
 	  $(PNR_RAM_CHECK)/czf_ram_1r1w_rtl.sv > $(PNR_RAM_CHECK)/build.log
 	$(PNR_RAM_CHECK)/obj/ram_check

@@ -55,13 +55,13 @@ module czf_ram_1r1w #(
     // Split the addresses into bank and row
     if (BANKS > 1) begin : gen_bank
       assign write_bank = BANK_W'(wr_addr >> ROW_W);
-      assign read_bank = BANK_W'(rd_addr >> ROW_W);
+      assign read_bank  = BANK_W'(rd_addr >> ROW_W);
     end else begin : gen_single_bank
       assign write_bank = '0;
-      assign read_bank = '0;
+      assign read_bank  = '0;
     end
-    assign write_row = ROW_W'(wr_addr);
-    assign read_row = ROW_W'(rd_addr);
+    assign write_row  = ROW_W'(wr_addr);
+    assign read_row   = ROW_W'(rd_addr);
     assign write_word = PADDED_W'(wr_data);
 
     // Tile the array
