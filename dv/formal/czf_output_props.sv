@@ -100,7 +100,8 @@ module czf_output_props
     else $error("czf_output_props: read from a result that is not the oldest unreleased one");
   end
 
-  // End packets only for released codewords, in release order
+  // End packets only for released codewords, in release order. The uncorrectable flag
+  // is decided after the release, so it is checked against the model, not here.
   assert property (@(posedge clk) disable iff (!rst_n) packet_done |-> outstanding != '0)
   else $error("czf_output_props: packet end without a released codeword");
 
@@ -108,7 +109,7 @@ module czf_output_props
       m_axis_pay_tvalid && outstanding != '0 |->
       m_axis_pay_tuser.cw_index == queue[head].desc.cw_index
       && m_axis_pay_tuser.iterations == queue[head].iterations
-      && m_axis_pay_tuser.uncorrectable == queue[head].uncorrectable)
+      && (m_axis_pay_tlast || !m_axis_pay_tuser.uncorrectable))
   else $error("czf_output_props: packet status does not match its released result");
 
   assert property (@(posedge clk) disable iff (!rst_n) 32'(outstanding) < QUEUE)

@@ -4,6 +4,9 @@ TOP_TB_DIR := dv/top_tb
 TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc
 TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
+
+# Simulation twins of the formal properties, bound into both top builds
+TOP_TB_PROPS := dv/formal/czf_dispatch_props.sv dv/formal/czf_output_props.sv
 TOP_TB_ARGS := +verilator+rand+reset+2
 
 # Optimize the generated C++ less than Verilator's default to shorten the build.
@@ -34,24 +37,24 @@ TOP_TB_BIN := $(TOP_TB_OUT)/Vtop
 TOP_TB_LAYOUT_OUT := $(BUILD)/top_tb/layout
 TOP_TB_LAYOUT_BIN := $(TOP_TB_LAYOUT_OUT)/Vtop
 
-$(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_WRAPPER) $(MODEL_LIB)
+$(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS) $(TOP_TB_WRAPPER) $(MODEL_LIB)
 	@mkdir -p $(TOP_TB_OUT)
 	@echo "top: building the full-size top in $(TOP_TB_OUT)"
 	@start=$$(date +%s); \
 	$(TOP_TB_VERILATE) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
-	  -f rtl/czf.f $(TOP_TB_WRAPPER) \
+	  -f rtl/czf.f $(TOP_TB_WRAPPER) $(TOP_TB_PROPS) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_OUT)/build.log 2>&1 \
 	  && echo "top: full-size top verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(TOP_TB_COMPILE) -C $(TOP_TB_OUT) >>$(TOP_TB_OUT)/build.log 2>&1 \
 	  || { tail -40 $(TOP_TB_OUT)/build.log; exit 1; }; \
 	echo "top: full-size build took $$(( $$(date +%s) - start )) s"
 
-$(TOP_TB_LAYOUT_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(MODEL_LIB)
+$(TOP_TB_LAYOUT_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS) $(MODEL_LIB)
 	@mkdir -p $(TOP_TB_LAYOUT_OUT)
 	@echo "top: building the layout top in $(TOP_TB_LAYOUT_OUT)"
 	@start=$$(date +%s); \
 	$(TOP_TB_VERILATE) +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop --top-module czf_top \
-	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f \
+	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f $(TOP_TB_PROPS) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
 	  && echo "top: layout top verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(TOP_TB_COMPILE) -C $(TOP_TB_LAYOUT_OUT) >>$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
