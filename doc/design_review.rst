@@ -190,10 +190,13 @@ valid rules) were reviewed again from the documents alone.
        layers (20 issue cycles), for about 277 cycles of core time against
        261.
      - high
-     - None in the RTL yet. The sweep ends at the first failing layer, so an
-       uncorrectable codeword costs a few cycles. The late-corrected case is
-       listed as a known issue with its cost.
-     - ``make test-core`` core time on codewords that reach the limit.
+     - The sweep is gone. The core unloads at once, keeps a copy of every
+       column block's hard decisions and checks every layer on that copy
+       beside the next codeword's decode. The uncorrectable flag goes out with
+       ``tlast`` (rows 20 to 25).
+     - ``make test-core`` core time on codewords that fail at the limit and on
+       codewords corrected in iteration 8. ``make test-top``
+       ``target_throughput_late`` and ``target_latency_late``.
    * - 18
      - Clearing the transmit enable while no payload arrives never completes,
        because the framer looked at the enable only when it planned the end of
@@ -207,9 +210,79 @@ valid rules) were reviewed again from the documents alone.
      - As documented, the pass-one-only sweep pushed Q values that pass two
        never pops, so a sweep over every layer overflows the Q buffer.
      - low
-     - The sweep pushes nothing and writes neither check store, as the RTL
-       already did. The documents now say so.
+     - Superseded by the final check of row 17, which reads its own store and
+       pushes nothing into the Q buffer.
      - ``make test-core`` limit cases with the Q buffer assertions on.
+
+Review of the final check
+-------------------------
+
+The final check that replaced the sweep (row 17) was reviewed from the
+requirements, the decoder core document and the interface specification
+alone. The RTL already behaved correctly in rows 20 to 22, so those rows added
+an assertion and a test each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 20
+     - If ``idle`` counted only the unload's reads, it would rise two cycles
+       before the check starts. A receive switch could then rewrite the check
+       schedule and the header, and the check would test the old hard
+       decisions against the new profile.
+     - medium
+     - ``idle`` stays low from the unload start until ``checked`` (already so
+       in the RTL). An assertion in ``czf_core`` refuses a broadcast or a
+       header change while the unload or the check is busy.
+     - ``make test-core``: ``switch_after_limit``, a switch in the first cycle
+       ``idle`` rises after a limit codeword, four rounds between profiles of
+       different Z and ``mb``.
+   * - 21
+     - At ``nb`` of 8 or less the check could read the word of the last
+       check-store write in the same cycle and get the previous codeword's
+       hard decisions.
+     - medium
+     - The first check read comes two cycles after the last write (already so
+       in the RTL). An assertion in ``czf_core_check`` refuses a read in the
+       cycle of a write or the cycle after.
+     - ``make test-core``: ``check_short_unload_back_to_back`` at ``nb`` = 8.
+       A profile whose first layer lists parity blocks first has not been run.
+   * - 22
+     - Under a stalled ``tlast`` beat the uncorrectable interrupt cause could
+       be set before the counter counts the codeword.
+     - low
+     - Both come from the output unit's event at the ``tlast`` transfer, and
+       the snapshot is delayed by the same cycle as the counter.
+     - ``make test-out``: the event fires at the ``tlast`` transfer. A
+       top-level case with a stalled ``tlast`` has not been written.
+   * - 23
+     - The specification gave no bound on how long ``tlast`` can be held.
+     - low
+     - The interface specification gives the bound, ``W_total`` + 4 cycles
+       after the core's result, and defines ``W_total`` once.
+     - ``make test-core``: ``limit_corrected_late`` measures ``W_total`` + 4 on
+       the default code. Profiles with a large ``W_total`` are not run at the
+       top level.
+   * - 24
+     - The check was not in the synthesis run.
+     - low
+     - ``full/czf_core_unload``, which contains the check, was timed again.
+     - ``make synth``: ``full/czf_core_unload`` +220.3 ps. ``czf_core_check``
+       alone gave +622.5 ps in a run outside the ``make synth`` list.
+   * - 25
+     - The output unit's held-back group was not defined, and a default-code
+       packet could have had a gap.
+     - low
+     - Only the last read group (as many blocks as fit in 256 bits) waits for
+       ``checked``. On the default code that is block 31, read at least 32
+       cycles after the result, against 24 cycles for the check.
+     - ``make test-out``: ``default_limit_no_gap``.
 
 Results
 -------
