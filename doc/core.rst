@@ -199,6 +199,17 @@ meets other work.
    * - Reset during a check
      - The check and the result are dropped with the codeword.
 
+The output unit reads a codeword's systematic blocks in groups, each of as
+many whole blocks as fit in 256 bits (at most eight), and holds back only the
+last group until ``checked`` is set. That group holds the final
+``((kb - 1) mod g) + 1`` blocks, where ``g`` is the group size. At Z 256 a group
+is one block, so on the default code only block 31 waits. It is the 32nd read,
+which comes at least 32 cycles after ``res_valid``, and ``checked`` is set
+after ``W_total + 4`` (24) cycles, so a default-code packet gets no gap. The
+``default_limit_no_gap`` case of ``make test-out`` shows each result to the
+output unit as it turns to it, sets ``checked`` 24 cycles later and requires
+every packet in consecutive beats.
+
 The check adds nothing to stage I. It replaces the pass-one-only sweep that
 core control used to run after the last iteration, so the layer load, the
 state decode and the flush no longer carry the sweep terms. Each check stage

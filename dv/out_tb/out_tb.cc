@@ -84,6 +84,9 @@ struct Settings {
   double ready_rate = 1.0;
   int max_delay = 0;        // cycles a core waits before it shows its next result
   int max_check = 0;        // cycles a result waits for its final check
+  int fixed_check = -1;     // exact final check wait when not negative
+  bool one_at_a_time = false;  // a result shows only once the previous one is released
+  bool no_gap = false;      // every packet must go out in consecutive beats
   long hold_cycles = 0;     // sink held off at the start
   bool one_shape = false;   // same shape for every codeword
   bool round_robin = false; // cores in turn instead of at random
@@ -132,6 +135,7 @@ class Bench {
   long events_ = 0;
   Shape shape_{256, 8, 40};
   std::vector<uint8_t> packet_;
+  long packet_first_ = 0;
   uint64_t packet_user_ = 0;
   bool other_flags_ = false;
   std::vector<long> ends_;
@@ -274,6 +278,7 @@ void Bench::step(bool check) {
     if (d->m_axis_pay_tvalid && d->m_axis_pay_tready) {
       uint64_t user = d->m_axis_pay_tuser;
       if (packet_.empty()) {
+        packet_first_ = cycle_;
         packet_user_ = user;
         other_flags_ = false;
       }
@@ -285,6 +290,11 @@ void Bench::step(bool check) {
         } else {
           const Codeword& word = codewords_[checked_];
           check_packet(word, user);
+          long beats = static_cast<long>(packet_.size()) / kLine;
+          if (settings_.no_gap && cycle_ - packet_first_ != beats - 1) {
+            fail("codeword " + std::to_string(checked_) + " took " + std::to_string(cycle_ - packet_first_ + 1) +
+                 " cycles for " + std::to_string(beats) + " beats");
+          }
           if (!d->cw_event_valid) fail("no statistics event at a last beat");
           if (d->event_iterations != word.iterations || d->event_uncorrectable != word.uncorrectable ||
               static_cast<int>(d->event_corrected) != word.corrected ||
@@ -339,13 +349,18 @@ bool Bench::run(long codewords, long watchdog) {
       cores_[core].queue.push_back(static_cast<int>(issued_));
       issued_++;
     }
+    bool any_showing = false;
+    for (const auto& core : cores_) any_showing = any_showing || core.showing;
     for (auto& core : cores_) {
       if (core.showing || core.queue.empty()) continue;
+      if (settings_.one_at_a_time && (any_showing || core.queue.front() != released_)) continue;
       if (core.delay > 0) {
         core.delay--;
       } else {
         core.showing = true;
         core.check_wait = settings_.max_check ? static_cast<int>(below(rng_, settings_.max_check + 1)) : 0;
+        if (settings_.fixed_check >= 0) core.check_wait = settings_.fixed_check;
+        any_showing = true;
       }
     }
     step(true);
@@ -414,6 +429,14 @@ int main(int argc, char** argv) {
   Settings late_check;
   late_check.max_check = 120;
   late_check.shapes = {{32, 4, 9}, {17, 4, 12}, {256, 8, 40}, {64, 4, 8}};
+  // Default code at the limit, each result shown as the output unit turns to it, with
+  // the check ending W_total + 4 = 24 cycles later
+  Settings default_limit;
+  default_limit.one_shape = true;
+  default_limit.one_at_a_time = true;
+  default_limit.fixed_check = 24;
+  default_limit.no_gap = true;
+
   Settings stalled;
   stalled.hold_cycles = 3000;
   stalled.ready_rate = 0.5;
@@ -429,6 +452,7 @@ int main(int argc, char** argv) {
       {"stalled_then_drained", [&] { return random_case("seed_out_stalled", 300, stalled); }},
       {"short_codewords", [&] { return random_case("seed_out_short_codewords", 2000, short_words); }},
       {"late_final_check", [&] { return random_case("seed_out_late_check", 600, late_check); }},
+      {"default_limit_no_gap", [&] { return random_case("seed_out_default_limit", 64, default_limit); }},
       {"rate_default_code",
        [] {
          double rate = 0;
