@@ -173,6 +173,8 @@ meets other work.
      - ``uncorrectable`` is set with ``checked``. The output unit reads the
        last group of the codeword only once ``checked`` is set, so the flag
        goes out on the ``tlast`` beat and the statistics count it there.
+       The interrupt cause and the counter are both taken from the transfer
+       of that beat.
    * - Early stop
      - No check runs. The stop cancels the rest of the decode as before, the
        unload follows and the result is complete at ``res_valid``.
