@@ -173,6 +173,8 @@ meets other work.
      - ``uncorrectable`` is set with ``checked``. The output unit reads the
        last group of the codeword only once ``checked`` is set, so the flag
        goes out on the ``tlast`` beat and the statistics count it there.
+       The interrupt cause and the counter are both taken from the transfer
+       of that beat.
    * - Early stop
      - No check runs. The stop cancels the rest of the decode as before, the
        unload follows and the result is complete at ``res_valid``.
@@ -198,6 +200,17 @@ meets other work.
        ``mb``) holds until the check ends.
    * - Reset during a check
      - The check and the result are dropped with the codeword.
+
+The output unit reads a codeword's systematic blocks in groups, each of as
+many whole blocks as fit in 256 bits (at most eight), and holds back only the
+last group until ``checked`` is set. That group holds the final
+``((kb - 1) mod g) + 1`` blocks, where ``g`` is the group size. At Z 256 a group
+is one block, so on the default code only block 31 waits. It is the 32nd read,
+which comes at least 32 cycles after ``res_valid``, and ``checked`` is set
+after ``W_total + 4`` (24) cycles, so a default-code packet gets no gap. The
+``default_limit_no_gap`` case of ``make test-out`` shows each result to the
+output unit as it turns to it, sets ``checked`` 24 cycles later and requires
+every packet in consecutive beats.
 
 The check adds nothing to stage I. It replaces the pass-one-only sweep that
 core control used to run after the last iteration, so the layer load, the
