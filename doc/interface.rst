@@ -239,7 +239,7 @@ framer stalls its input (``s_axis_llr_tready`` low) when the decoders cannot
 take more codewords. Small circulants can also stall it, because at most eight
 column blocks of one codeword are written per cycle. A profile with ``Z*nb``
 below ``256*ceil(nb/8)`` cannot be taken at the line rate, and some profiles
-with ``Z`` from 33 to 56 lose up to about 5%, depending on the alignment
+with ``Z`` from 33 to 56 lose up to about 10%, depending on the alignment
 offset.
 
 In every delivered superframe the ``L`` alignment positions of codeword 0 are

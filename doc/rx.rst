@@ -196,14 +196,14 @@ The input keeps the line rate when the cores keep up and both of these hold:
   below 32.
 * The two-beat window lets a step take more than a beat often enough. A
   cycle model of the stepping rule, run for every profile that meets the
-  first condition with the run starting at LLR 0 of a beat, finds losses only
-  for ``Z`` from 33 to 56, the largest at ``Z`` = 40, ``nb`` = 20 (0.954).
-  The loss depends on the run's start position. For ``Z`` = 40, ``nb`` = 20,
-  the only profile checked at every start position, the rate drops at the 8
-  positions that are multiples of 32. At LLR 96 the model gives 0.9615 and
-  the testbench measures 0.9617 (``rate_z40_window``). The same model with a
-  third beat in the window keeps the line rate for every such profile at LLR
-  0.
+  first condition with the run starting at LLR 0, 32, 96, 128, 200 and 255 of
+  a beat, finds losses only for ``Z`` from 33 to 56, down to 0.90 beats per
+  cycle (``Z`` = 36, ``nb`` = 64 and ``Z`` = 48, ``nb`` = 24). The loss depends
+  on the start position. For ``Z`` = 40, ``nb`` = 20, the only profile checked
+  at every start position, the rate drops at the 8 positions that are
+  multiples of 32. At LLR 96 the model gives 0.9615 and the testbench
+  measures 0.9617 (``rate_z40_window``). The same model with a third beat in
+  the window keeps the line rate for every such profile at LLR 0.
 
 A codeword that takes a single step can start at most every other cycle,
 because of the core choice below.
