@@ -110,7 +110,10 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
    * - ``czf_dispatch``
      - 146,593
      - None
-   * - ``czf_tx``, ``czf_rx_framer``
+   * - ``czf_rx_framer``
+     - 379,374
+     - None
+   * - ``czf_tx``
      - Not measured
      - None
 

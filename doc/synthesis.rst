@@ -225,6 +225,12 @@ section).
      - 52,819
      - 9.9
      - 375.6
+   * - ``layout/czf_rx_framer``
+     - 379,374
+     - 20,644
+     - 39,755
+     - 794.2
+     - 794.2
    * - ``layout/czf_dispatch``
      - 146,593
      - 5,557
@@ -386,8 +392,8 @@ store is above 1 kbit except the 8 x 64 channel sign and output buffer arrays
 layout build, but the logic alone is still far past the 40,000 cells that a
 layout unit may have. The core must be laid out as slices.
 
-The other units measured at the layout size are ``czf_dispatch`` (146,593
-cells), ``czf_profile`` (173,351 cells and 32,622 flops, of which 30,720 hold
+The other units measured at the layout size are ``czf_rx_framer`` (379,374
+cells), ``czf_dispatch`` (146,593 cells), ``czf_profile`` (173,351 cells and 32,622 flops, of which 30,720 hold
 its four profile tables of 512 x 15 bits), ``czf_output`` (41,036 cells) and
 ``czf_regs`` (9,149 cells). Only ``czf_regs`` is below 40,000 cells. The
 profile tables are above 1 kbit, and with them in 16 register-file macros
@@ -403,11 +409,12 @@ Not run or not checked
 ----------------------
 
 * The full-size ``czf_core`` and ``czf_top``, for the reason given above.
-* Runs not made or not finished: the full-size ``czf_rx_framer``,
-  ``czf_dispatch`` and ``czf_profile``, and the layout-size ``czf_tx`` and
-  ``czf_rx_framer``. Their slacks and cell counts are unknown. The
-  layout-size ``czf_rx_framer`` (20,644 flops) was still in abc after two
-  hours on the shared machine and was stopped. ``make synth`` runs them.
+* Runs not made: the full-size ``czf_rx_framer``, ``czf_dispatch`` and
+  ``czf_profile``, and the layout-size ``czf_tx``. Their slacks and cell
+  counts are unknown. ``make synth`` runs them. The layout-size
+  ``czf_rx_framer`` took 7,668 s of Yosys on the shared machine, and the
+  full-size one can be expected to take as long, because the two
+  configurations differ there only in the widths that depend on ``Z_MAX``.
 * The full-size ``czf_encoder`` netlist is stale, as described above.
 * Hold timing, wire delay, clock skew and the recovery of the asynchronous
   resets. The layouts check these for the units they cover (see Layout,
