@@ -162,7 +162,7 @@ after the final report, buffers and tap cells included.
      - 
      - 
      - 
-     - Not run to the end
+     - Not finished, stopped after placement
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
      - One lane of stage A at ``Z_MAX`` 64
@@ -182,6 +182,12 @@ hold path at ``BC`` runs from ``pwdata[9]`` to a ``ctrl`` register, and the
 reset's worst removal check at ``BC`` has 33.6 ps.
 The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 96 minutes on a machine shared with other jobs.
+
+``czf_profile`` was stopped at the end of the session, after detailed
+placement. At that point it had 23,730 standard cells besides its 16 macros and
+a worst slack of 235.6 ps for setup and 24.7 ps for hold, both as the flow
+reports them with placement parasitics and ideal clocks. It has had
+one attempt.
 
 Known limits
 ------------
