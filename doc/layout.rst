@@ -183,8 +183,7 @@ reset's worst removal check at ``BC`` has 33.6 ps.
 The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 96 minutes on a machine shared with other jobs.
 
-``czf_profile`` was stopped at the end of the session, after detailed
-placement. At that point it had 23,730 standard cells besides its 16 macros and
+The first run of ``czf_profile`` was stopped after detailed placement. At that point it had 23,730 standard cells besides its 16 macros and
 a worst slack of 235.6 ps for setup and 24.7 ps for hold, both as the flow
 reports them with placement parasitics and ideal clocks. It has had
 one attempt.
@@ -197,5 +196,6 @@ Known limits
   two corners. The slacks at ``BC`` are taken as the flow reports them.
 * ``czf_profile`` and ``czf_qsn_stage`` have not been laid out yet, so
   ``make pnr`` fails on their missing reports until they are.
-* No layout covers the decoder core beyond one stage A rotator, nor
+* No layout covers the decoder core yet (the stage A slice is set up but not
+  run), nor
   ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
