@@ -197,5 +197,4 @@ Known limits
 * ``czf_profile`` and ``czf_qsn_stage`` have not been laid out yet, so
   ``make pnr`` fails on their missing reports until they are.
 * No layout covers the decoder core yet (the stage A slice is set up but not
-  run), nor
-  ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
+  run), nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
