@@ -110,7 +110,10 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
    * - ``czf_dispatch``
      - 146,593
      - None
-   * - ``czf_tx``, ``czf_rx_framer``
+   * - ``czf_rx_framer``
+     - 379,374
+     - None
+   * - ``czf_tx``
      - Not measured
      - None
 
@@ -159,7 +162,7 @@ after the final report, buffers and tap cells included.
      - 
      - 
      - 
-     - Not run to the end
+     - Not finished, stopped after placement
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
      - One lane of stage A at ``Z_MAX`` 64
@@ -180,6 +183,11 @@ reset's worst removal check at ``BC`` has 33.6 ps.
 The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 96 minutes on a machine shared with other jobs.
 
+The first run of ``czf_profile`` was stopped after detailed placement. At that point it had 23,730 standard cells besides its 16 macros and
+a worst slack of 235.6 ps for setup and 24.7 ps for hold, both as the flow
+reports them with placement parasitics and ideal clocks. It has had
+one attempt.
+
 Known limits
 ------------
 
@@ -188,5 +196,5 @@ Known limits
   two corners. The slacks at ``BC`` are taken as the flow reports them.
 * ``czf_profile`` and ``czf_qsn_stage`` have not been laid out yet, so
   ``make pnr`` fails on their missing reports until they are.
-* No layout covers the decoder core beyond one stage A rotator, nor
-  ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
+* No layout covers the decoder core yet (the stage A slice is set up but not
+  run), nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
