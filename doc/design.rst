@@ -30,7 +30,7 @@ Units
      - Payload cutting, alignment word, parity, line packing
    * - Receive framer
      - ``czf_rx_framer``
-     - Hunt, presync, lock, realignment, alignment pinning
+     - Hunt, presync, lock, delivery runs with codeword marks, alignment pinning
    * - Dispatcher
      - ``czf_dispatch``
      - Clamp, column-block gearbox, core choice, tags, input buffer writes
@@ -67,6 +67,8 @@ order: position 0 to
 ``mb-1``, and within a position the entries of its base row in list order.
 ``last`` marks the final entry. After reset the loader writes the default code
 into profile 0 and broadcasts it to both sides before ``STATUS.READY`` rises.
+In the layout configuration it only writes the table, and no broadcast runs
+until software selects a profile.
 
 Receive switch: the profile unit raises ``rx_hold``. The framer stops at the end
 of the superframe being delivered (at once when not in lock), empties its output

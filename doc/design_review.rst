@@ -272,9 +272,10 @@ an assertion and a test each.
    * - 24
      - The check was not in the synthesis run.
      - low
-     - ``full/czf_core_unload``, which contains the check, was timed again.
-     - ``make synth``: ``full/czf_core_unload`` +220.3 ps. ``czf_core_check``
-       alone gave +622.5 ps in a run outside the ``make synth`` list.
+     - ``full/czf_core_unload``, which contains the check, was timed again, and
+       ``full/czf_core_check`` joined the ``make synth`` list.
+     - ``make synth``: ``full/czf_core_unload`` +220.3 ps,
+       ``full/czf_core_check`` +622.5 ps.
    * - 25
      - The output unit's held-back group was not defined, and a default-code
        packet could have had a gap.
@@ -295,32 +296,45 @@ not run says so.
 
    * - Rows
      - Result
-   * - 1, 3, 4, 11, 12, 13, 19
+   * - 1, 3, 4, 11, 12, 13, 17, 19, 20, 21, 23
      - ``make test-core`` passes every case (shared columns read at the
        earliest legal cycle, stops at every layer position back to back, limit
        cases corrected late and uncorrectable, row weight 32 with eight
-       circulants in one lane), and the measured 30 cycles per iteration equal
-       the generator's count.
-   * - 2
-     - ``make synth``: the check-node unit and the core datapath meet
-       1.875 ns, and the core control misses by 349 ps.
+       circulants in one lane, a switch in the first idle cycle after a limit
+       codeword, short unloads back to back). The measured 30 cycles per
+       iteration equal the generator's count, and a codeword at eight
+       iterations takes 253 cycles, failing or corrected in iteration 8.
+   * - 2, 24
+     - ``make synth``: every core part meets 1.875 ns at the slow corner
+       (core control +109.4 ps, unload with the final check +220.3 ps, final
+       check +622.5 ps, check-node unit +104.0 ps, QSN +90.0 ps).
    * - 5, 15
-     - ``mode_rx_switch`` passes. The switch in the cycle after a loss of lock
-       with every core busy is not covered, because the test cannot set up
-       that state (known issue).
-   * - 6, 16
-     - The register tests of ``make test-top`` pass (``reg_select_rules``,
-       ``reg_framer_cfg``, ``reg_profile_refusals``).
+     - ``mode_rx_switch``, ``mode_rx_switch_after_loss`` (every core busy at
+       the loss, shown at the ports) and ``mode_rx_switch_small_z_drain`` pass
+       in ``make test-top``.
+   * - 6
+     - The register routes of ``make test-top`` pass (``reg_framer_cfg``,
+       ``reg_select_rules``, ``reg_ctrl_align_len``). The ``CTRL`` refusal
+       itself cannot be reached from the registers, because the other two
+       checks refuse every route to it first. An assertion in ``czf_regs``
+       states the rule.
    * - 7, 8
-     - ``make test-tx`` and ``make test-top`` show the line busy every cycle at
-       Z = 17, 64, 100 and 256 with every codeword at zero syndrome. The
-       receive rate at Z = 64 and 128 is 0.9996 beats per cycle (known issue).
-   * - 9
-     - ``make test-top``: 102.3 Gb/s and 307 cycles.
+     - ``make test-tx`` and ``make test-top`` show the line busy every cycle
+       at Z = 17, 64, 100 and 256 and at n = 128, 136, 192, 255 and 256, with
+       every codeword at zero syndrome. The receive input takes a beat every
+       cycle at Z = 32, 60, 64, 100 and 128 (``make test-framer``,
+       ``make test-top``).
+   * - 9, 17
+     - ``make test-top``: the throughput and latency targets, on ordinary
+       default codewords and on codewords corrected in iteration 8, are given
+       with their figures in the README.
    * - 10
-     - Cell counts at the layout configuration have not been recorded yet.
-   * - 14, 18
-     - ``mode_tx_enable_toggle``, ``mode_rx_enable_toggle`` and the ``disable``
-       and ``dry_source`` cases of ``make test-tx`` pass.
-   * - 17
-     - Not fixed. Listed as a known issue.
+     - ``make synth`` cell counts at the layout configuration are recorded in
+       the synthesis document. Only ``czf_regs`` has been laid out.
+   * - 14, 16, 18
+     - ``mode_tx_enable_toggle``, ``mode_rx_enable_toggle``, the register
+       tests and the ``disable`` and ``dry_source`` cases of ``make test-tx``
+       pass.
+   * - 22, 25
+     - ``make test-out`` passes, with the event at the ``tlast`` transfer and
+       ``default_limit_no_gap``. No top-level case stalls ``tlast``.

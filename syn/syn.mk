@@ -10,8 +10,8 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 # set otherwise below. The full-size czf_core and czf_top do not fit this machine, so the
 # core is timed by its parts at full size and whole at the layout size with its RAMs as
 # macros. Its flop arrays are counted from the RAM wrapper alone, once per shape.
-SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_hunt \
-  czf_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
+SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_core_check \
+  czf_hunt czf_encoder czf_tx_short_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
   czf_profile
 SYN_RUNS_LAYOUT ?= czf_core_macro $(SYN_RAMS_LAYOUT) $(addsuffix _macro,$(SYN_RAMS_LAYOUT)) \
   czf_tx czf_rx_framer czf_dispatch czf_output czf_regs czf_profile
@@ -28,6 +28,7 @@ SYN_F_czf_qsn = $(SYN_F_CORE)
 SYN_F_czf_cnu = $(SYN_F_CORE)
 SYN_F_czf_core_ctrl = $(SYN_F_CORE)
 SYN_F_czf_core_unload = $(SYN_F_CORE)
+SYN_F_czf_core_check = $(SYN_F_CORE)
 SYN_TOP_czf_core_dp_lanes2 = czf_core_dp
 SYN_F_czf_core_dp_lanes2 = $(SYN_F_CORE)
 SYN_CFG_czf_core_dp_lanes2 = NUM_CORES:6,Z_MAX:256,LANES:2,NB_MAX:16,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:8,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
@@ -53,6 +54,7 @@ $(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN
   $(eval SYN_PARAMS_$(ram)_macro = $(SYN_PARAMS_$(ram)))$(eval SYN_RAM_$(ram)_macro = macro))
 SYN_F_czf_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_framer = $(SYN_F_TX)
+SYN_F_czf_tx_short_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_gearbox = $(SYN_F_TX)
 SYN_F_czf_tx = $(SYN_F_TX)
 SYN_F_czf_rx_framer = $(SYN_F_RX)

@@ -52,82 +52,114 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, and the core, transmit, framer, output and top-level testbenches |
-| `make mutants-ci` | The deliberate test bugs of the units whose own tests pass, each in a copy of the tree |
+| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make mutants-ci` | Every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test, after one run of each test without a fault |
 | `make ci` | All four above |
 | `make accuracy` | Frame error rate of the bit-exact model against a floating-point layered sum-product decoder (outside CI) |
 | `make synth` | Unit-by-unit synthesis to ASAP7 and static timing at the slow corner (outside CI) |
+| `make pnr` | Layout of units on ASAP7 with the OpenROAD flow, checked at both corners (outside CI) |
 | `make formal` | SymbiYosys proofs of in-order release and exclusive ownership (outside CI) |
 | `make code` | Regenerates the default code tables |
 
+The layout configuration comes out of reset without an active profile, because
+its cores cannot decode the default code. You load and select a profile with Z
+up to 64 first (interface specification, Layout configuration).
+
 The documents are in `doc/`: the interface specification, the design, the
 decoder core, the transmit and receive units, the default code, the accuracy
-run, the synthesis run, the formal proofs and the design review.
+run, the synthesis run, the layout, the formal proofs and the design review.
 
 ## Measured results
 
 | Figure | Requirement | Measured | Target that measured it |
 |---|---|---|---|
 | Cycles per iteration, default code | at most 30 (aim 28) | 30 | `make test-core` |
-| Core time per default codeword at 8 iterations | at most 261 (aim 240) | 260 cycles | `make test-core` |
-| Payload throughput, 64 default codewords at 8 iterations | at least 100 Gb/s | 102.3 Gb/s | `make test-top` |
-| Latency, last LLR to last payload bit, input at 125 Gb/s | at most 320 cycles | 307 cycles (476 at the full input rate) | `make test-top` |
+| Core time per default codeword at 8 iterations, failing or corrected in iteration 8 | at most 261 (aim 240) | 253 cycles | `make test-core` |
+| Payload throughput, 64 default codewords at 8 iterations | at least 100 Gb/s | @THR@ | `make test-top` |
+| Payload throughput, 64 default codewords corrected in iteration 8 | at least 100 Gb/s | @THRL@ | `make test-top` |
+| Latency, last LLR to last payload bit, input at 125 Gb/s | at most 320 cycles | @LAT@ | `make test-top` |
+| Latency, codewords corrected in iteration 8 | at most 320 cycles | @LATL@ | `make test-top` |
 | Bit-exact model against floating-point sum-product at FER 1e-2 | within 0.3 dB | 0.10 dB | `make accuracy` |
 | Framer lock from a random offset at a sign-bit error rate of 2e-2 | within 4 superframes | 3.01 superframes | `make test-framer` |
 | False losses of lock over 1,000 superframes at 2e-2 | none | none | `make test-framer` |
-| Transmit line busy while payload is offered, Z = 17, 64, 100, 256 | every cycle | every cycle | `make test-tx`, `make test-top` |
-| Receive input rate, Z = 64 and 128 | every cycle | 0.9996 beats per cycle | `make test-top` |
-| Slow-corner worst slack, every timed unit (doc/synthesis.rst) | at least 0 | -5.9 ps (core control, port budget), every path between flops positive | `make synth` |
+| Transmit line busy while payload is offered, Z = 17, 64, 100, 256 and n = 128, 136, 192, 255, 256 | every cycle | every cycle | `make test-tx`, `make test-top` |
+| Receive input rate, Z = 32, 60, 64, 100, 128 | every cycle | 1.000 beats per cycle | `make test-framer`, `make test-top` |
+| Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
+
+Synthesis at the slow corner against 1.875 ns (`make synth`, details in
+doc/synthesis.rst). Units marked "before" were synthesized from an RTL version
+older than this release and must be run again.
+
+| Run | Cells | Worst slack (ps) | RTL |
+|---|---|---|---|
+| `full/czf_qsn` | 117,024 | +90.0 | current |
+| `full/czf_cnu` | 228,874 | +104.0 | current |
+| `full/czf_core_ctrl` | 29,642 | +109.4 | current |
+| `full/czf_core_unload` with the final check | 306,761 | +220.3 | current |
+| `full/czf_core_check` | 148,607 | +622.5 | current |
+| `full/czf_core_dp_lanes2` (two of eight lanes) | 579,161 | +353.7 | current |
+| `full/czf_hunt` | 278,282 | +476.4 | before |
+| `full/czf_encoder` | 1,335,758 | +559.0 | before |
+| `full/czf_tx_short_encoder` | 172,844 | +679.9 | current |
+| `full/czf_tx_framer` | 45,397 | -177.6 | current |
+| `full/czf_tx_gearbox` | 137,465 | +456.4 | before |
+| `full/czf_output` | 86,878 | +570.4 | before |
+| `full/czf_regs` | 9,096 | +494.8 | before |
+| `layout/czf_core_macro` (arrays as macros) | 509,463 | +9.9 | before |
+| `layout/czf_rx_framer` | 379,374 | +794.2 | before |
+| `layout/czf_dispatch` | 146,593 | +763.2 | before |
+| `layout/czf_output` | 41,036 | +707.1 | before |
+| `layout/czf_profile` | 172,072 | +374.4 | current |
+| `layout/czf_regs` | 9,226 | +513.3 | current |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built.
 
-- `reg_access_rules` (`make test-top`, expected failure): after a receive
-  disable in hunt, `STATUS.RX_IDLE` rises one cycle after `RX_STATE` shows off.
-- `rate_rx_z64` and `rate_rx_z128` (`make test-top`, expected failures): the
-  receive input takes 0.9996 beats per cycle instead of every cycle.
-- `mode_rx_switch_after_loss` (`make test-top`, expected failure): the test
-  cannot keep six cores busy at the loss of lock, so the receive switch after a
-  loss of lock (design review finding 5) is not covered at the top level.
-- Transmit line rate misses for a codeword shorter than one beat (Z = 16,
-  n = 128): the line is busy 50% of the cycles (`make test-tx`).
+- Timing: the transmit framer misses 1.875 ns by 178 ps at the slow corner
+  (`full/czf_tx_framer`, `make synth`) since codewords of one beat or less got
+  their own plan. One attempt to shorten the path (12-bit arithmetic) gave
+  -190 ps. The transmit gearbox, the receive framer and the dispatcher have not
+  been timed since their changes in this release, the full-size receive
+  framer, dispatcher and profile table have never been synthesized, and the
+  whole full-size design does not fit this machine.
+- Layout (`make pnr`): only `czf_regs` has been laid out and passes.
+  `czf_profile` with its tables as macros (18,553 cells) stopped after
+  detailed placement, and the core slice `czf_qsn_stage` has not run, so
+  `make pnr` fails. No layout covers a core, the output unit, the dispatcher or
+  the framers. One core at the layout size has about 369,000 cells of logic
+  outside its arrays, far past the 40,000 cells a layout unit may have.
+- The receive input runs below the line rate where Z x nb is below
+  256 x ceil(nb/8), because the dispatcher writes at most eight blocks of one
+  codeword per cycle, and by up to about 10% for some profiles with Z from 33
+  to 56, depending on the alignment offset (`rate_z40_window`: 0.962 line
+  beats per cycle, `make test-framer`).
+- In the layout configuration the transmit line misses the line rate for long
+  profiles at Z = 17 to 30 and 33 to 56 (72% at Z = 17, nb = 20,
+  `make test-top-layout` with `--every-build --only=rate_tx_z17`).
 - The default code models 30 cycles per iteration against the aim of 28, and a
-  codeword takes 260 cycles of core time against the aim of 240. A codeword that
-  reaches the iteration limit with every layer flag clear and passes the limit
-  sweep costs a sweep of the whole iteration, about 277 cycles as computed from
-  the documents (not measured).
-- Timing (`make synth`, figures in doc/synthesis.rst): every path between
-  flops of the timed units fits 1.875 ns at the slow corner, but core control
-  misses its 400 ps port budget by 5.9 ps on a path from the static header
-  input `z` through an abc buffer chain. The full-size transmit framer,
-  receive framer, dispatcher and profile table have not been synthesized, the
-  encoder figure comes from its previous version, and the whole full-size
-  design does not fit this machine. One core at the layout size has about
-  369,000 cells of logic outside its arrays, far past the 40,000 cells a
-  layout unit may have.
+  codeword takes 253 cycles of core time against the aim of 240.
+- `make formal`: seven of eight jobs pass. `czf_dispatch.blocks` no longer
+  elaborates, because its harness assumes codewords that start at the first LLR
+  of a beat, which the dispatcher no longer requires. The proofs run outside
+  CI. Their simulation twins (`dv/formal/*_props.sv`) are bound into both
+  top-level builds, so `make test` runs them as assertions.
+- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs) all run in
+  `make mutants-ci`, the top-level rows on the layout build. m01 (dispatcher
+  descriptor write) and m10 (validator reset value of `check_first`) survive
+  and are listed in `dv/mutants/known.tsv` with reasons that are not proved by
+  eqy, and m01 has not been run on the full-size build.
+- The `CTRL` refusal of an enable for the alignment length cannot be reached
+  from the registers, because the `FRAMER_CFG` write and the profile select
+  refuse every route to it first. `make test-top` tests those routes, and an
+  assertion in `czf_regs` states the rule.
+- Not tested at the top level: a stalled `tlast` beat of an uncorrectable
+  codeword, and profiles whose final check outlasts their payload (large
+  W_total with short packets). The review of the final check (design review
+  rows 20 to 25) lists them.
+- The long top-level runs (`make test-top-long`: all 256 offsets, all 336
+  accuracy codewords, 1,000 superframes at 2e-2) have not been run.
+- Not built yet: the coverage target and its cover points, the gate-level test
+  of the synthesized netlist.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
-- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs): the core and
-  transmit shares run in CI. Of the core share, six were killed and m28 (core
-  unload busy flag) survives `make test-core`. Of the transmit share, m02 was
-  killed here and the rest run for the first time in this landing's CI. The
-  framer share (four rows) is not in CI, because after a fault the framer
-  testbench runs every case to its cycle watchdog and one mutant took more than
-  eight minutes here. The six rows whose test is the six-core top-level suite
-  (dispatcher, registers and validator) are not in CI either, because each needs
-  its own build of the whole top level (about 16 minutes here). Neither share
-  has been run to completion.
-- The long top-level runs (`make test-top-long`: all 256 offsets, all 336
-  accuracy codewords, 1,000 superframes at 2e-2) have not been run. Not tested
-  at the top level: an interrupt cause set in the cycle of its clear, counter
-  wrap, and a `CTRL` enable refused for the alignment length.
-- The formal proofs (`make formal`, eight jobs, all passing) run outside CI, and
-  their simulation twins (`dv/formal/*_props.sv`) are not yet bound into the
-  top-level testbench build.
-- Not built yet: `make pnr`, the coverage target and its cover points.
-- In the layout configuration (Z_MAX 64) the preloaded default code (Z = 256)
-  cannot be decoded, and that configuration is only linted, elaborated and
-  synthesized.
-- The validator takes more than 600 cycles when software reads entries of the
-  profile under validation, one cycle per read.
