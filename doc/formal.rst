@@ -188,10 +188,20 @@ Simulation
 The same properties are written as concurrent SVA in two bind files,
 ``dv/formal/czf_output_props.sv`` and ``dv/formal/czf_dispatch_props.sv``. They
 bind to every instance of the unit and check the real cores and framer instead
-of the constraints above. To run them, you add both files after ``rtl/czf.f``
-to a Verilator build with ``--assert``. The output properties also compare every
-packet's ``cw_index``, ``iterations`` and ``uncorrectable`` with the result that
-was released for it, since the real ``cw_index`` is not tied to the tag.
+of the constraints above. Both top-level builds of ``make test`` include them,
+so every top-level case runs them. The output properties also compare every
+packet's ``cw_index`` and ``iterations`` with the result that was released for
+it, since the real ``cw_index`` is not tied to the tag. The ``uncorrectable``
+flag is decided by the final check after the release, so the properties only
+require it to be zero before the ``tlast`` beat, and the testbench compares it
+with the model.
+
+The output harness gives every result with ``checked`` already set, so the
+proofs do not cover the wait of the last read group for ``checked``. The
+harness of ``czf_dispatch.blocks`` still assumes that every codeword starts at
+the first LLR of a beat, which the dispatcher no longer requires, and it does
+not elaborate against the current dispatcher. That job fails until the harness
+is rewritten.
 
 At the layout configuration the bind file uses the proved bounds, 17 and 7
 cycles. The release bound grows with the number of read groups per codeword

@@ -264,6 +264,48 @@ version of ``czf_encoder.sv`` before its last change, so its figures must be
 measured again. The hunt correlators and the encoder with its rotators fit the
 cycle with more than 450 ps to spare.
 
+Runs after the last changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The final check, the short transmit path and the layout start-up changed the
+RTL of several units after the table above was made. These runs were made on
+the changed RTL. Every other row of the table above predates the changes of its
+unit (the encoder, gearbox and hunt, the output unit, the receive framer and
+dispatcher, and the whole core at the layout size) and must be run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Worst slack (ps)
+   * - ``full/czf_core_ctrl``
+     - 29,642
+     - 109.4
+   * - ``full/czf_core_unload`` (contains the final check)
+     - 306,761
+     - 220.3
+   * - ``full/czf_core_check``
+     - 148,607
+     - 622.5
+   * - ``full/czf_tx_short_encoder``
+     - 172,844
+     - 679.9
+   * - ``full/czf_tx_framer``
+     - 45,397
+     - -177.6
+   * - ``layout/czf_profile``
+     - 172,072
+     - 374.4
+   * - ``layout/czf_regs``
+     - 9,226
+     - 513.3
+
+The transmit framer misses by 177.6 ps on a path from the codeword start
+through the short plan to the payload count. The core control path of the
+earlier table (``z`` to ``issue_rotation``, -5.9 ps) now has 109.4 ps of
+slack.
+
 Decoder core stages
 ~~~~~~~~~~~~~~~~~~~
 
