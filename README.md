@@ -135,8 +135,8 @@ Each line is a failing test, a missed target or a part not yet built.
   to 56, depending on the alignment offset (`rate_z40_window`: 0.962 line
   beats per cycle, `make test-framer`).
 - In the layout configuration the transmit line misses the line rate for long
-  profiles at Z = 17 to 30 and 33 to 56 (72% at Z = 17, nb = 20,
-  `make test-top-layout` with `--every-build --only=rate_tx_z17`).
+  profiles at Z = 17 to 30 and 33 to 56 (72% at Z = 17, nb = 20, case
+  `rate_tx_z17` run on the layout build, as the transmit document describes).
 - The default code models 30 cycles per iteration against the aim of 28, and a
   codeword takes 253 cycles of core time against the aim of 240.
 - `make formal`: seven of eight jobs pass. `czf_dispatch.blocks` no longer
