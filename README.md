@@ -157,6 +157,10 @@ Each line is a failing test, a missed target or a part not yet built.
   codeword, and profiles whose final check outlasts their payload (large
   W_total with short packets). The review of the final check (design review
   rows 20 to 25) lists them.
+- The address checks of the RAM wrapper fire in the first power-up cycle of
+  the top-level builds, because the Q buffer pointers hold random values
+  until the first clock edge in reset. The top-level testbench counts no
+  assertion in the first two power-up cycles and says how many it saw.
 - The long top-level runs (`make test-top-long`: all 256 offsets, all 336
   accuracy codewords, 1,000 superframes at 2e-2) have not been run.
 - Not built yet: the coverage target and its cover points, the gate-level test
