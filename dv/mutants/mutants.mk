@@ -4,10 +4,12 @@
 mutants:
 	bash dv/mutants/run.sh
 
-# Run every share in one pool, which CI starts once the unit tests have passed
+# Run every share in one pool. make ci starts it only after make test has passed,
+# so it skips the runs without a fault
 MUTANT_CI_TARGETS ?= test-core test-tx test-framer test-top
 MUTANT_CI_JOBS ?= 6
 MUTANT_CI_TIMEOUT ?= 1800
 mutants-ci:
-	MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
+	MUTANT_BASELINE=0 MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) \
+	  bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
 

@@ -150,20 +150,27 @@ selected() {
 }
 
 # Run each selected target once without a fault. This checks that the target
-# passes, since a fault in a failing test proves nothing, and fills the compiler
-# cache, so the copies that follow rebuild only what their fault changes.
+# passes, since a fault in a failing test proves nothing. make ci sets
+# MUTANT_BASELINE=0, because it runs the mutants only after make test has passed
+# every target.
 echo "mutants: ${selection[*]:-every row}, $jobs at a time, $MUTANT_BUILD_JOBS build jobs each, time limit $MUTANT_TIMEOUT s"
 rows=$(grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
   selected "$id" "$target" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$target"
 done)
-baselines=$work/baselines-$name.txt
-printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print $6 }' | sort -u | while read -r target; do
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "base-$target" - 0 - - "$target"
-done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$baselines"
-failing=$(awk '$3 != "PASSED," { sub(/:$/, "", $2); print $2 }' "$baselines")
+failing=
+if [ "${MUTANT_BASELINE:-1}" != 0 ]; then
+  baselines=$work/baselines-$name.txt
+  printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print $6 }' | sort -u | while read -r target; do
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "base-$target" - 0 - - "$target"
+  done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$baselines"
+  failing=$(awk '$3 != "PASSED," { sub(/:$/, "", $2); print $2 }' "$baselines")
+fi
 for target in $failing; do
   echo "mutants: $target does not pass without a fault, so its mutants are not run"
 done
+
+# Start the transmit rows first, because each takes several times longer than the others
+rows=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print ($6 == "test-tx" ? 0 : 1) "\t" $0 }' | sort -s -k1,1n | cut -f2-)
 
 # Run the selected rows in parallel
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new target; do

@@ -144,11 +144,18 @@ Each line is a failing test, a missed target or a part not yet built.
   of a beat, which the dispatcher no longer requires. The proofs run outside
   CI. Their simulation twins (`dv/formal/*_props.sv`) are bound into both
   top-level builds, so `make test` runs them as assertions.
-- Mutants (`dv/mutants/mutants.tsv`, 30 deliberate test bugs) all run in
-  `make mutants-ci`, the top-level rows on the layout build. m01 (dispatcher
-  descriptor write) and m10 (validator reset value of `check_first`) survive
+- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs) all run in
+  `make mutants-ci`, the top-level rows on the layout build. The table holds 28
+  rows, because m14 and m15 left with the limit sweep whose lines they were
+  drawn on, and no refill has been drawn. In the last full run m01 (dispatcher
+  descriptor write) and m10 (validator reset value of `check_first`) survived
   and are listed in `dv/mutants/known.tsv` with reasons that are not proved by
-  eqy, and m01 has not been run on the full-size build.
+  eqy. The transmit rows m19, m25, m27 and m30 to m35 had not finished in that
+  run when this release was landed.
+- CI time: `.ci/run` is expected to take about an hour on this 8-core machine
+  against the aim of ten minutes. In the last run lint, elab and the test
+  suites took 19 minutes, and each transmit mutant takes about 16 minutes,
+  mostly its two builds of the transmit testbench.
 - The `CTRL` refusal of an enable for the alignment length cannot be reached
   from the registers, because the `FRAMER_CFG` write and the profile select
   refuse every route to it first. `make test-top` tests those routes, and an
