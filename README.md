@@ -150,8 +150,8 @@ Each line is a failing test, a missed target or a part not yet built.
   drawn on, and no refill has been drawn. In the last full run m01 (dispatcher
   descriptor write) and m10 (validator reset value of `check_first`) survived
   and are listed in `dv/mutants/known.tsv` with reasons that are not proved by
-  eqy. The transmit rows m19, m25, m27 and m30 to m35 had not finished in that
-  run when this release was landed.
+  eqy. Every other row that finished was killed. The transmit rows m33, m34
+  and m35 had not finished in that run when this release was landed.
 - CI time: `.ci/run` is expected to take about an hour on this 8-core machine
   against the aim of ten minutes. In the last run lint, elab and the test
   suites took 19 minutes, and each transmit mutant takes about 16 minutes,
