@@ -8,6 +8,7 @@
 #include <stdexcept>
 #include <type_traits>
 
+#include "../cover/cover_dump.h"
 #include "Vczf_core_harness.h"
 #include "verilated.h"
 
@@ -121,7 +122,10 @@ CoreHarness::CoreHarness(VerilatedContext* context, uint64_t seed)
   tag_counter_ = below(rng_, 32);
 }
 
-CoreHarness::~CoreHarness() { top_->final(); }
+CoreHarness::~CoreHarness() {
+  top_->final();
+  czf_cover::dump(top_->contextp(), "core");
+}
 
 int CoreHarness::next_tag() { return tag_counter_++ & kTagMask; }
 

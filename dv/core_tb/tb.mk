@@ -1,7 +1,7 @@
 # Decoder core testbench
 
 CORE_TB_DIR := dv/core_tb
-CORE_TB_BUILD := build/core_tb
+CORE_TB_BUILD := $(BUILD)/core_tb
 CORE_TB_TOP := czf_core_harness
 CORE_TB_MODEL_SOURCES = $(MODEL_SRCS)
 CORE_TB_SOURCES = $(wildcard $(CORE_TB_DIR)/*.cc) $(CORE_TB_MODEL_SOURCES)
@@ -16,7 +16,7 @@ CORE_TB_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(LONG)),--long)
 test-core:
 	@mkdir -p $(CORE_TB_BUILD)
 	verilator $(CORE_TB_VERILATOR_FLAGS) -Mdir $(CORE_TB_BUILD) -o Vcore_tb \
-		-f rtl/common.f -f rtl/core.f $(CORE_TB_DIR)/czf_core_harness.sv \
+		-f rtl/common.f -f rtl/core.f $(CORE_TB_DIR)/czf_core_harness.sv $(call cover_args,core) \
 		$(abspath $(CORE_TB_SOURCES)) > $(CORE_TB_BUILD)/build.log 2>&1 \
 		|| (tail -n 40 $(CORE_TB_BUILD)/build.log; exit 1)
 	$(CORE_TB_BUILD)/Vcore_tb $(CORE_TB_RUN_FLAGS)

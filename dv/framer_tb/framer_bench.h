@@ -16,6 +16,7 @@
 #include <string>
 #include <vector>
 
+#include "../cover/cover_dump.h"
 #include "Vczf_framer_harness.h"
 #include "czf_model.h"
 #include "verilated.h"
@@ -162,6 +163,11 @@ class Bench {
     for (int i = 0; i < 4; i++) tick();
     dut_->rst_n = 1;
     tick();
+  }
+
+  ~Bench() {
+    dut_->final();
+    czf_cover::dump(dut_->contextp(), "framer");
   }
 
   // Settings and profile, written while the framer is off

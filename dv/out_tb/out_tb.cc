@@ -9,6 +9,7 @@
 #include <string>
 #include <vector>
 
+#include "../cover/cover_dump.h"
 #include "Vczf_output_harness.h"
 #include "czf_model.h"
 #include "verilated.h"
@@ -114,7 +115,10 @@ class Bench {
     for (int i = 0; i < 4; i++) step(false);
     dut_->rst_n = 1;
   }
-  ~Bench() { dut_->final(); }
+  ~Bench() {
+    dut_->final();
+    czf_cover::dump(dut_->contextp(), "out");
+  }
 
   bool run(long codewords, long watchdog);
   const std::string& error() const { return error_; }

@@ -10,6 +10,6 @@ test-out:
 	@mkdir -p $(OUT_TB_OUT)
 	$(VERILATOR_TB) --top-module czf_output_harness -Mdir $(OUT_TB_OUT) -o Vout_tb \
 		-CFLAGS "-I$(abspath dv/model)" \
-		$(OUT_TB_RTL) $(abspath $(OUT_TB_SOURCES)) > $(OUT_TB_OUT)/build.log 2>&1 \
+		$(OUT_TB_RTL) $(call cover_args,out) $(abspath $(OUT_TB_SOURCES)) > $(OUT_TB_OUT)/build.log 2>&1 \
 		|| (tail -n 40 $(OUT_TB_OUT)/build.log; exit 1)
 	$(OUT_TB_OUT)/Vout_tb +verilator+rand+reset+2

@@ -6,6 +6,7 @@
 #include <string>
 #include <vector>
 
+#include "../cover/cover_dump.h"
 #include "Vstats_tb.h"
 #include "Vstats_tb___024root.h"
 #include "verilated.h"
@@ -92,7 +93,10 @@ class Bench {
     top_->rst_n = 1;
     run(2);
   }
-  ~Bench() { top_->final(); }
+  ~Bench() {
+    top_->final();
+    czf_cover::dump(top_->contextp(), "stats");
+  }
 
   int errors = 0;
 

@@ -7,6 +7,7 @@
 #include <numeric>
 #include <sstream>
 
+#include "../cover/cover_dump.h"
 #include "Vtop.h"
 #include "verilated.h"
 
@@ -267,7 +268,9 @@ Bench::Bench(const std::string& test_name, const std::string& seed_name, int arg
 }
 
 Bench::~Bench() {
-  if (top_) top_->final();
+  if (!top_) return;
+  top_->final();
+  czf_cover::dump(top_->contextp(), "top");
 }
 
 void Bench::check(bool ok, const std::string& what) {

@@ -42,7 +42,7 @@ $(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS) $(TOP
 	@echo "top: building the full-size top in $(TOP_TB_OUT)"
 	@start=$$(date +%s); \
 	$(TOP_TB_VERILATE) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
-	  -f rtl/czf.f $(TOP_TB_WRAPPER) $(TOP_TB_PROPS) \
+	  -f rtl/czf.f $(TOP_TB_WRAPPER) $(TOP_TB_PROPS) $(call cover_args,top) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_OUT)/build.log 2>&1 \
 	  && echo "top: full-size top verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(TOP_TB_COMPILE) -C $(TOP_TB_OUT) >>$(TOP_TB_OUT)/build.log 2>&1 \
@@ -54,7 +54,7 @@ $(TOP_TB_LAYOUT_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS
 	@echo "top: building the layout top in $(TOP_TB_LAYOUT_OUT)"
 	@start=$$(date +%s); \
 	$(TOP_TB_VERILATE) +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop --top-module czf_top \
-	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f $(TOP_TB_PROPS) \
+	  -Mdir $(TOP_TB_LAYOUT_OUT) -f rtl/czf.f $(TOP_TB_PROPS) $(call cover_args,top) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \
 	  && echo "top: layout top verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(TOP_TB_COMPILE) -C $(TOP_TB_LAYOUT_OUT) >>$(TOP_TB_LAYOUT_OUT)/build.log 2>&1 \

@@ -1,7 +1,7 @@
 # Transmit unit testbench, run in the layout and the full-size configuration
 
 TX_TB_DIR := dv/tx_tb
-TX_TB_BUILD := build/tx
+TX_TB_BUILD := $(BUILD)/tx
 TX_TB_TOP := czf_tx_harness
 TX_TB_RTL := rtl/czf_pkg.sv rtl/common/czf_fifo.sv -f rtl/tx.f $(TX_TB_DIR)/czf_tx_harness.sv
 TX_TB_SOURCES = $(wildcard $(TX_TB_DIR)/*.cc) $(MODEL_SRCS)
@@ -15,10 +15,10 @@ test-tx:
 	@mkdir -p $(TX_TB_BUILD)/layout $(TX_TB_BUILD)/full
 	verilator $(TX_TB_VERILATOR_FLAGS) +define+CZF_LAYOUT -CFLAGS -DTX_TB_LAYOUT \
 		-Mdir $(TX_TB_BUILD)/layout -o Vtx_tb \
-		$(TX_TB_RTL) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/layout/build.log 2>&1 \
+		$(TX_TB_RTL) $(call cover_args,tx) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/layout/build.log 2>&1 \
 		|| (tail -n 40 $(TX_TB_BUILD)/layout/build.log; exit 1)
 	verilator $(TX_TB_VERILATOR_FLAGS) -Mdir $(TX_TB_BUILD)/full -o Vtx_tb \
-		$(TX_TB_RTL) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/full/build.log 2>&1 \
+		$(TX_TB_RTL) $(call cover_args,tx) $(abspath $(TX_TB_SOURCES)) > $(TX_TB_BUILD)/full/build.log 2>&1 \
 		|| (tail -n 40 $(TX_TB_BUILD)/full/build.log; exit 1)
 	$(TX_TB_BUILD)/layout/Vtx_tb $(TX_TB_RUN_FLAGS)
 	$(TX_TB_BUILD)/full/Vtx_tb $(TX_TB_RUN_FLAGS)

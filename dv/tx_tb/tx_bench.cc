@@ -7,6 +7,8 @@
 #include <numeric>
 #include <stdexcept>
 
+#include "../cover/cover_dump.h"
+
 namespace txtb {
 
 namespace {
@@ -122,7 +124,10 @@ Bench::Bench(VerilatedContext* context, const std::string& seed_name)
   d->eval();
 }
 
-Bench::~Bench() { dut_->final(); }
+Bench::~Bench() {
+  dut_->final();
+  czf_cover::dump(dut_->contextp(), "tx");
+}
 
 void Bench::fail(const std::string& why) {
   if (error_.empty()) error_ = "cycle " + std::to_string(cycle_) + ": " + why;
