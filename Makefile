@@ -35,6 +35,7 @@ all: lint elab test
 -include dv/formal/formal.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/cover/cover.mk
 
 # Lint both shipped configurations with Verilator and slang
 lint:
@@ -69,6 +70,7 @@ test: code-check test-model test-core test-tx test-framer test-out test-stats te
 clean:
 	rm -rf $(BUILD)
 
-# The CI entry point, with the mutants after the unit tests they rely on
-ci: lint elab test
+# The CI entry point. Coverage runs every suite of make test on coverage builds, so
+# the suites are not built twice, and the mutants follow the tests they rely on.
+ci: lint elab coverage
 	$(MAKE) --no-print-directory --output-sync=none mutants-ci

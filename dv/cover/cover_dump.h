@@ -27,6 +27,8 @@ inline void dump(VerilatedContext* context, const char* bench) {
   }
   const std::string path = std::string(folder) + "/" + bench + "_" + std::to_string(getpid()) + "_" +
                            std::to_string(count++) + ".dat";
+  // Keep the instances apart, because the points of a generate loop would otherwise share one count
+  context->coveragep()->forcePerInstance(true);
   context->coveragep()->write(path);
   context->coveragep()->clear();
 #else
