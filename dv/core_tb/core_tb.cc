@@ -76,6 +76,7 @@ class Suite {
   void case_all_zero();
   void case_random_profiles();
   void case_early_stop();
+  void case_early_stop_16_layers();
   void case_limit_corrected_late();
   void case_limit_uncorrectable();
   void case_idle_short_unload();
@@ -326,6 +327,54 @@ void Suite::case_random_profiles() {
       codewords += static_cast<int>(run_jobs(outcome, jobs).size());
     }
     outcome.detail = std::to_string(count) + " profiles, " + std::to_string(codewords) + " codewords";
+  });
+}
+
+// Stops at positions 8 to 15, which the default code does not have
+void Suite::case_early_stop_16_layers() {
+  run_case("early_stop_16_layers", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_early_stop_16_layers"));
+    czf::Profile profile = profile_random(rng);
+    while (profile.mb != 16) profile = profile_random(rng);
+    if (!load(outcome, profile, "16 layers")) return;
+
+    // Search inputs with errors in a few columns until every position has one
+    std::vector<czf::Llrs> found(profile.mb);
+    int attempts = 0;
+    int positions = 0;
+    for (; attempts < 20000 && positions < profile.mb; attempts++) {
+      int magnitude = 2 + below(rng, 14);
+      czf::Llrs llr = noiseless_codeword(profile, magnitude, rng);
+      int columns = below(rng, 5);
+      for (int c = 0; c < columns; c++) {
+        int column = below(rng, profile.nb);
+        int flips = 1 + below(rng, 3);
+        for (int f = 0; f < flips; f++) {
+          int v = column * profile.z + below(rng, profile.z);
+          llr[v] = llr[v] > 0 ? -(1 + below(rng, magnitude)) : 1 + below(rng, magnitude);
+        }
+      }
+      czf::DecodeResult result = czf::decode(profile, llr);
+      if (result.stop_position < 0 || !found[result.stop_position].empty()) continue;
+      found[result.stop_position] = llr;
+      positions++;
+    }
+
+    // Decode one codeword per position back to back
+    std::vector<Job> jobs;
+    for (int position = 0; position < profile.mb; position++) {
+      if (found[position].empty()) {
+        outcome.fail("no input found that stops at position " + std::to_string(position));
+        continue;
+      }
+      Job job = make_job("stop at position " + std::to_string(position), profile, found[position], rng);
+      job.write = WritePattern::kBurst;
+      jobs.push_back(job);
+    }
+    std::vector<Job> done = run_jobs(outcome, jobs);
+    outcome.detail = "z " + std::to_string(profile.z) + ", " + std::to_string(done.size()) + " codewords over " +
+                     std::to_string(positions) + " of 16 positions (" + std::to_string(attempts) +
+                     " inputs searched)";
   });
 }
 
@@ -899,6 +948,7 @@ int Suite::run() {
   case_random_profiles();
 
   case_early_stop();
+  case_early_stop_16_layers();
   case_limit_corrected_late();
   case_limit_uncorrectable();
   case_idle_short_unload();
