@@ -244,6 +244,46 @@ void case_disable(Bench& bench, Tally& tally) {
   report(tally, bench, "disable_hunt", hunting && off && relock, "off in one cycle, idle, then relocked");
 }
 
+// Leave presync by a disable and by a hold
+void case_presync_exits(Bench& bench, Tally& tally) {
+  czf::Profile profile = geometry(64, 4, 10);
+  czf::FramerSettings framer = settings(64, 6, 8, 4, 0);
+
+  // Go off on the next cycle in presync, then lock again from scratch
+  bench.configure(profile, framer);
+  Line line(profile, framer, seed_of("seed_framer_presync_disable"));
+  line.skip_bits(300);
+  bench.start(&line);
+  bool presync = bench.run_until([&] { return bench.dut()->rx_state == kPresync; }, 20000);
+  bench.dut()->rx_enable = 0;
+  bench.tick();
+  bool off = bench.dut()->rx_state == kOff;
+  bench.run(20);
+  off = off && bench.dut()->rx_idle && bench.rtl_locks() == 0;
+  bench.start(&line);
+  bool relock = bench.run_until([&] { return bench.model_superframes() >= 2; }, 40000) && bench.drain();
+  relock = bench.stop() && relock;
+  report(tally, bench, "disable_presync", presync && off && relock, "off in one cycle from presync, then relocked");
+
+  // A hold sends presync back to hunt, and no lock is gained while held
+  bench.configure(profile, framer);
+  Line hold_line(profile, framer, seed_of("seed_framer_presync_hold"));
+  hold_line.skip_bits(300);
+  bench.set_compare(false);
+  bench.start(&hold_line);
+  presync = bench.run_until([&] { return bench.dut()->rx_state == kPresync; }, 20000);
+  bench.dut()->rx_hold = 1;
+  bench.tick();
+  bool hunting = bench.dut()->rx_state == kHunt;
+  bench.run(2000);
+  hunting = hunting && bench.dut()->rx_state == kHunt && bench.rtl_locks() == 0;
+  bench.dut()->rx_hold = 0;
+  relock = bench.run_until([&] { return bench.rtl_locks() > 0; }, 20000);
+  relock = bench.stop() && relock;
+  bench.set_compare(true);
+  report(tally, bench, "hold_presync", presync && hunting && relock, "back to hunt on a hold, no lock while held, then relocked");
+}
+
 // Hold at a boundary and resume with nothing lost
 void case_hold(Bench& bench, Tally& tally) {
   czf::Profile profile = geometry(48, 4, 8);
@@ -490,6 +530,7 @@ int main(int argc, char** argv) {
       {"stress_ber_12e-2", [&] { case_stress(bench, tally); }},
       {"disable", [&] { case_disable(bench, tally); }},
       {"hold_switch", [&] { case_hold(bench, tally); }},
+      {"presync_exits", [&] { case_presync_exits(bench, tally); }},
       {"switch_in_lock", [&] { case_switch(bench, tally); }},
       {"reset_traffic", [&] { case_reset(bench, tally); }},
       {"flush_tail", [&] { case_flush(bench, tally); }},
