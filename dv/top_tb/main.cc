@@ -12,6 +12,7 @@
 
 using namespace top_tb;
 namespace top_tb { const std::vector<TestCase>& mode_tests(); }
+namespace top_tb { const std::vector<TestCase>& cover_tests(); }
 
 // Cases the integrator has listed as known issues
 static const std::set<std::string> kExpectedFailures = {
@@ -37,6 +38,7 @@ int main(int argc, char** argv) {
   std::vector<TestCase> cases = register_tests();
   for (const TestCase& test : traffic_tests()) cases.push_back(test);
   for (const TestCase& test : mode_tests()) cases.push_back(test);
+  for (const TestCase& test : cover_tests()) cases.push_back(test);
 
   const Build here = kLayoutBuild ? Build::kLayout : Build::kFull;
   std::printf("top: %s build, %d cores, Z_MAX %d\n", kLayoutBuild ? "layout" : "full-size", kCores, kZMax);

@@ -1,7 +1,8 @@
 # Top-level testbench
 
 TOP_TB_DIR := dv/top_tb
-TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc
+TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc \
+  $(TOP_TB_DIR)/tests_cover.cc
 TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 
