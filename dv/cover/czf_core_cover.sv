@@ -26,7 +26,8 @@ module czf_core_cover
     write_zero = 1'b1;
     for (int lane = 0; lane < LANES; lane++) begin
       for (int row = 0; row < ROWS; row++) begin
-        if (ibuf_wr.enable[lane] && (row < 32'(z)) && (ibuf_wr.llr[lane][row] != '0)) write_zero = 1'b0;
+        if (ibuf_wr.enable[lane] && (row < 32'(z)) && (ibuf_wr.llr[lane][row] != '0))
+          write_zero = 1'b0;
       end
     end
   end
@@ -45,7 +46,8 @@ module czf_core_cover
     end
   end
 
-  all_zero_llr: cover property (@(posedge clk) disable iff (!rst_n)
+  all_zero_llr :
+  cover property (@(posedge clk) disable iff (!rst_n)
       ibuf_commit && (written || ibuf_wr_valid) && all_zero && (write_zero || !ibuf_wr_valid));
 
 endmodule

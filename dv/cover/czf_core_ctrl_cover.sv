@@ -69,20 +69,26 @@ module czf_core_ctrl_cover
     end
   end
 
-  z17_shift16: cover property (@(posedge clk) disable iff (!rst_n) z17_lane != '0);
+  z17_shift16 :
+  cover property (@(posedge clk) disable iff (!rst_n) z17_lane != '0);
 
-  shared_columns_next_layer: cover property (@(posedge clk) disable iff (!rst_n)
+  shared_columns_next_layer :
+  cover property (@(posedge clk) disable iff (!rst_n)
       load_layer && !start && ((current_columns & ~next_columns) == '0));
 
-  row_weight_32: cover property (@(posedge clk) disable iff (!rst_n)
+  row_weight_32 :
+  cover property (@(posedge clk) disable iff (!rst_n)
       issue_first && (issue_valid != '0) && (layer_weight == 32));
 
-  scoreboard_full: cover property (@(posedge clk) disable iff (!rst_n) blocked_lane != '0);
+  scoreboard_full :
+  cover property (@(posedge clk) disable iff (!rst_n) blocked_lane != '0);
 
-  scoreboard_bypass: cover property (@(posedge clk) disable iff (!rst_n) bypass_lane != '0);
+  scoreboard_bypass :
+  cover property (@(posedge clk) disable iff (!rst_n) bypass_lane != '0);
 
   for (genvar position = 0; position < LAYERS; position++) begin : g_stop
-    early_stop_position: cover property (@(posedge clk) disable iff (!rst_n)
+    early_stop_position :
+    cover property (@(posedge clk) disable iff (!rst_n)
         stop && (stop_position == LAYER_W'(position)));
   end
 

@@ -16,7 +16,8 @@ module czf_output_cover
 
   // Take the point from six-core builds only, because the layout build has two cores
   if (CORES == 6) begin : g_six
-    six_cores_done_output_stalled: cover property (@(posedge clk) disable iff (!rst_n)
+    six_cores_done_output_stalled :
+    cover property (@(posedge clk) disable iff (!rst_n)
         (res_valid == '1) && m_axis_pay_tvalid && !m_axis_pay_tready);
   end
 

@@ -32,38 +32,45 @@ module czf_rx_framer_cover
     end
   end
 
-  off_to_hunt: cover property (@(posedge clk) disable iff (!rst_n)
-      (last_state == RX_OFF) && (state == RX_HUNT));
+  off_to_hunt :
+  cover property (@(posedge clk) disable iff (!rst_n) (last_state == RX_OFF) && (state == RX_HUNT));
 
-  hunt_to_off: cover property (@(posedge clk) disable iff (!rst_n)
-      (last_state == RX_HUNT) && (state == RX_OFF));
+  hunt_to_off :
+  cover property (@(posedge clk) disable iff (!rst_n) (last_state == RX_HUNT) && (state == RX_OFF));
 
-  hunt_to_presync: cover property (@(posedge clk) disable iff (!rst_n)
+  hunt_to_presync :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_HUNT) && (state == RX_PRESYNC));
 
-  presync_to_off: cover property (@(posedge clk) disable iff (!rst_n)
+  presync_to_off :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_PRESYNC) && (state == RX_OFF));
 
-  presync_to_hunt_hold: cover property (@(posedge clk) disable iff (!rst_n)
+  presync_to_hunt_hold :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_PRESYNC) && (state == RX_HUNT) && last_hold);
 
-  presync_to_hunt_miss: cover property (@(posedge clk) disable iff (!rst_n)
+  presync_to_hunt_miss :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_PRESYNC) && (state == RX_HUNT) && !last_hold);
 
-  presync_to_lock: cover property (@(posedge clk) disable iff (!rst_n)
+  presync_to_lock :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_PRESYNC) && (state == RX_LOCK));
 
-  lock_to_off: cover property (@(posedge clk) disable iff (!rst_n)
-      (last_state == RX_LOCK) && (state == RX_OFF));
+  lock_to_off :
+  cover property (@(posedge clk) disable iff (!rst_n) (last_state == RX_LOCK) && (state == RX_OFF));
 
-  lock_to_hunt: cover property (@(posedge clk) disable iff (!rst_n)
+  lock_to_hunt :
+  cover property (@(posedge clk) disable iff (!rst_n)
       (last_state == RX_LOCK) && (state == RX_HUNT));
 
   // Cover every start position from which the word runs into the next beat
   assign found = hunt_event || check_event;
 
   for (genvar offset = LINE_W - AW_MAX + 1; offset < LINE_W; offset++) begin : g_straddle
-    aw_straddle: cover property (@(posedge clk) disable iff (!rst_n)
+    aw_straddle :
+    cover property (@(posedge clk) disable iff (!rst_n)
         found && (base_offset == LINE_OFFSET_W'(offset)) && (32'(aw_len) > LINE_W - offset));
   end
 

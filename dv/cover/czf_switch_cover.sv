@@ -26,9 +26,11 @@ module czf_switch_cover (
     end
   end
 
-  tx_profile_switch: cover property (@(posedge clk) disable iff (!rst_n) tx_switch_done && tx_selected);
+  tx_profile_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) tx_switch_done && tx_selected);
 
-  rx_profile_switch: cover property (@(posedge clk) disable iff (!rst_n) rx_switch_done && rx_selected);
+  rx_profile_switch :
+  cover property (@(posedge clk) disable iff (!rst_n) rx_switch_done && rx_selected);
 
 endmodule
 
