@@ -509,6 +509,13 @@ void case_dispatch(Bench& bench, Tally& tally, const std::string& name, const cz
   report(tally, bench, name, ok, detail);
 }
 
+// Codewords of eight blocks, so that a run can start and end a codeword in one write
+void case_dispatch_nb8(Bench& bench, Tally& tally) {
+  for (int skip : {0, 40, 100}) {
+    case_dispatch(bench, tally, "dispatch_nb8_skip" + std::to_string(skip), geometry(17, 4, 8), 300, 30, 200, 0, skip);
+  }
+}
+
 }  // namespace
 }  // namespace framer_tb
 
@@ -549,6 +556,7 @@ int main(int argc, char** argv) {
       // Measured only, the two-beat window costs a cycle per superframe at this offset
       {"dispatch", [&] { case_dispatch(bench, tally, "rate_z40_window", geometry(40, 4, 20), 4, 4, 400, 0.0, 96); }},
       {"dispatch", [&] { case_dispatch(bench, tally, "rate_z17", geometry(17, 4, 12), 4, 4, 400, 0.0); }},
+      {"dispatch", [&] { case_dispatch_nb8(bench, tally); }},
       {"ber", [&] { case_ber(bench, tally, 1000); }},
   };
 
