@@ -106,8 +106,9 @@ def read_exclusions(path, root):
                 errors.append(f"{path}:{number}: expected file, line, kind, text and a reason")
                 continue
             file_name, line, kind, snippet, _ = columns
+            kind, _, arm = kind.partition("/")
             if kind not in ("line", "branch", "both"):
-                errors.append(f"{path}:{number}: kind must be line, branch or both")
+                errors.append(f"{path}:{number}: kind must be line, branch or both, optionally with /arm")
                 continue
             # Check that the line still holds the text, so a moved line is not excluded by accident
             try:
@@ -119,7 +120,7 @@ def read_exclusions(path, root):
             if not line.isdigit() or int(line) > len(lines) or snippet not in lines[int(line) - 1]:
                 errors.append(f"{path}:{number}: {file_name}:{line} no longer holds {snippet!r}")
                 continue
-            exclusions.append((file_name, int(line), kind, number))
+            exclusions.append((file_name, int(line), kind, arm, number))
     return exclusions, errors
 
 
@@ -164,13 +165,13 @@ def main():
     used = set()
     for kind in counts:
         for key in list(counts[kind]):
-            for file_name, line, exclusion_kind, number in exclusions:
-                if key[0] == file_name and key[1] == line and exclusion_kind in (kind, "both"):
+            for file_name, line, exclusion_kind, arm, number in exclusions:
+                if key[0] == file_name and key[1] == line and exclusion_kind in (kind, "both") and arm in ("", key[3]):
                     del counts[kind][key]
                     excluded[kind] += 1
                     used.add(number)
                     break
-    for file_name, line, _, number in exclusions:
+    for file_name, line, _, _, number in exclusions:
         if number not in used:
             errors.append(f"{args.exclusions}:{number}: {file_name}:{line} matches no coverage point")
 
