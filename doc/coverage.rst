@@ -40,7 +40,10 @@ is not met, without failing the run.
      - Merge, annotate and check the counts already collected
    * - ``COVERAGE=1``
      - Adds ``--coverage-line --coverage-user`` and the cover point modules to
-       any testbench build (for example ``make test-core COVERAGE=1``)
+       any testbench build (for example
+       ``make test-core COVERAGE=1 BUILD=build/cover``). Use a build folder of
+       its own, because a binary built without the flags is not rebuilt when
+       only the flags change.
    * - ``COVER_MIN``
      - Minimum line and branch figure in percent (90)
    * - ``COVER_SUITES``

@@ -51,3 +51,7 @@ coverage-report:
 
 coverage: code-check test-model $(addprefix coverage-,$(COVER_SUITES))
 	@$(MAKE) --no-print-directory coverage-report
+
+# Rebuild the binaries that have file rules when the dump or, in a coverage build, a cover module changes
+$(FRAMER_TB_BIN) $(TOP_TB_BIN) $(TOP_TB_LAYOUT_BIN): dv/cover/cover_dump.h \
+  $(if $(filter 1,$(COVERAGE)),$(wildcard dv/cover/*.sv))
