@@ -13,7 +13,7 @@ COVER_BINDS_top := $(COVER_BINDS_core) $(COVER_BINDS_framer) $(COVER_BINDS_out) 
 cover_args = $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS) $(COVER_BINDS_$(1)))
 
 # Suites of make test that run on the coverage builds, each with its own data folder
-COVER_OUT ?= build/cover
+COVER_OUT ?= $(BUILD)/cover
 COVER_DATA = $(COVER_OUT)/data
 COVER_SUITES := core tx framer out stats top-layout top
 COVER_MIN ?= 90
