@@ -67,12 +67,14 @@ only.
 A line point is a block of procedural code that runs as a unit: the body of an
 ``always`` block up to its first branch, each ``case`` item, and the statements
 of an ``if``, ``else if`` or ``else`` arm where Verilator gives the arm a block
-of its own. A continuous assignment has no line point, so the figure does not
-say that every ``assign`` was exercised.
+of its own. A continuous assignment has no line point, so the line figure does
+not say that every ``assign`` was exercised.
 
-A branch point is one arm of an ``if`` or of a conditional operator (``?:``) in
+A branch point is one arm of an ``if`` or of a conditional operator (``?:``).
+Conditional operators count in continuous assignments as well as in
 procedural code. Both arms count, so an ``if`` without an ``else`` has two
-points, one of which is reached only when the condition is false.
+points, one of which is reached only when the condition is false. An
+``assign`` without a conditional operator has no point of either kind.
 
 A point is reached if any instance of its module reached it in any suite, so
 the figures are per source position, not per instance. The full-size and the
