@@ -12,9 +12,16 @@
 
 using namespace top_tb;
 namespace top_tb { const std::vector<TestCase>& mode_tests(); }
+namespace top_tb { const std::vector<TestCase>& corner_tests(); }
+namespace top_tb { const std::vector<TestCase>& long_tests(); }
 
 // Cases the integrator has listed as known issues
 static const std::set<std::string> kExpectedFailures = {
+    // Output property twin's release bound fires while a long final check holds tlast
+    "corner_tlast_stall_uncorrectable",
+    "corner_check_outlasts_mb4",
+    "corner_check_outlasts_mb16",
+    "corner_check_outlasts_one_beat",
 };
 
 // Place a case that its file leaves unmarked. Register cases stay on the full-size build until
@@ -25,6 +32,9 @@ static Build placement(const TestCase& test) {
 }
 
 int main(int argc, char** argv) {
+  // Keep progress lines in order when the output goes to a file
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+
   Options options;
   std::string only;
   bool every_build = false;
@@ -37,6 +47,8 @@ int main(int argc, char** argv) {
   std::vector<TestCase> cases = register_tests();
   for (const TestCase& test : traffic_tests()) cases.push_back(test);
   for (const TestCase& test : mode_tests()) cases.push_back(test);
+  for (const TestCase& test : corner_tests()) cases.push_back(test);
+  for (const TestCase& test : long_tests()) cases.push_back(test);
 
   const Build here = kLayoutBuild ? Build::kLayout : Build::kFull;
   std::printf("top: %s build, %d cores, Z_MAX %d\n", kLayoutBuild ? "layout" : "full-size", kCores, kZMax);

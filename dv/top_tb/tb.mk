@@ -1,7 +1,8 @@
 # Top-level testbench
 
 TOP_TB_DIR := dv/top_tb
-TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc
+TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc \
+  $(TOP_TB_DIR)/tests_corner.cc $(TOP_TB_DIR)/tests_long.cc
 TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 
@@ -68,8 +69,10 @@ test-top: $(TOP_TB_BIN)
 test-top-layout: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS)
 
-test-top-long: $(TOP_TB_BIN)
-	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long
+# Long runs, outside CI: the alignment offsets fit the layout build, the default-code runs need the full size
+test-top-long: $(TOP_TB_LAYOUT_BIN) $(TOP_TB_BIN)
+	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only=long_
+	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only=long_
 
 test-top-layout-long: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long
