@@ -69,7 +69,7 @@ test-top: $(TOP_TB_BIN)
 test-top-layout: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS)
 
-# Long runs, outside CI: the alignment offsets fit the layout build, the default-code runs need the full size
+# Long runs outside CI. The alignment offsets fit the layout build, and the default-code runs need the full size.
 test-top-long: $(TOP_TB_LAYOUT_BIN) $(TOP_TB_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only=long_
 	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only=long_

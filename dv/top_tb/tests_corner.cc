@@ -115,7 +115,7 @@ void load_profile(Bench& b, int index, const czf::Profile& profile) {
   b.select(false, index);
 }
 
-// Codeword whose outcome the model has chosen: noiseless, AWGN or small random LLRs
+// Codeword through AWGN or with small random LLRs, and the outcome the model gives it
 struct Candidate {
   Llrs llr;
   Outcome outcome = kEarly;
@@ -266,6 +266,8 @@ void tlast_stall_uncorrectable(Bench& b, const Options&) {
     Vtop* top = b.top();
     size_t index = b.pay.packets.size();
     bool at_tlast = top->m_axis_pay_tvalid && top->m_axis_pay_tlast;
+    b.check(!(top->m_axis_pay_tvalid && !top->m_axis_pay_tlast && tuser_uncorrectable(top->m_axis_pay_tuser)),
+            "packet " + std::to_string(index) + ": uncorrectable bit set before the tlast beat");
     if (!at_tlast || index >= want.packets.size() || !want.packets[index].uncorrectable || holds >= 8) {
       b.tick();
       continue;
