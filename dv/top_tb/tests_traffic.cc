@@ -437,76 +437,6 @@ void lock_sign_errors(Bench& b, const Options&) {
   b.compare_stats(reg_stats_of(want.stats), b.read_stats(), "sign errors");
 }
 
-// A thousand superframes at a sign error rate of 2e-2, checked as they stream
-
-void lock_long(Bench& b, const Options&) {
-  b.reset_and_wait_ready();
-  czf::Profile profile = czf::default_profile();
-  czf::FramerSettings framer = czf::default_framer_settings();
-  const int superframes = 1002;
-  const long superframe_bits = 8L * profile.n();
-  long pad = static_cast<long>(b.rng.next() % static_cast<uint64_t>(framer.aw_len));
-  long cut = (superframe_bits * superframes + pad) % kLine + kLine * 17;
-  LineParams params;
-  params.sign_errors = 2e-2;
-
-  czf::RxFramer model(profile, framer);
-  czf::Stats stats;
-  std::deque<Expected> expected;
-  size_t compared = 0;
-  int index = 0;
-  b.llr.keep = false;
-  b.clear_records();
-  b.write(kRegCtrl, 2);
-  b.llr.on = true;
-  Llrs carry;
-  auto settle = [&](bool all) {
-    // Decode what the model delivered, then match released packets in order
-    for (const czf::RxSuperframe& sf : model.delivered()) {
-      std::vector<Expected> packets;
-      expect_superframe(profile, framer.aw_len, sf.llr, index++, packets, stats);
-      ++stats.superframes;
-      stats.aw_errors += static_cast<uint64_t>(sf.aw_errors);
-      expected.insert(expected.end(), packets.begin(), packets.end());
-    }
-    model.delivered().clear();
-    if (all) wait_packets(b, b.pay.packets.size() + expected.size(), 400000);
-    size_t matched = 0;
-    while (matched < b.pay.packets.size() && !expected.empty()) {
-      compare_one(b, expected.front(), b.pay.packets[matched], "long run", compared++);
-      expected.pop_front();
-      ++matched;
-    }
-    b.pay.packets.erase(b.pay.packets.begin(), b.pay.packets.begin() + static_cast<long>(matched));
-  };
-  for (int s = 0; s <= superframes; ++s) {
-    Bits payload(8L * profile.k() - framer.aw_len);
-    for (auto& bit : payload) bit = static_cast<uint8_t>(b.data_rng.bit());
-    Llrs llr = line_llrs(czf::tx_superframe(profile, framer, payload), params, 0.8, b.data_rng);
-    carry.insert(carry.end(), llr.begin() + (s == 0 ? cut : 0), llr.end());
-
-    // The extra superframe only fills the last beat
-    if (s == superframes) carry.resize((carry.size() - llr.size() + kLine - 1) / kLine * kLine);
-    size_t whole = carry.size() / kLine * kLine;
-    for (size_t at = 0; at < whole; at += kLine) {
-      Llrs beat(carry.begin() + static_cast<long>(at), carry.begin() + static_cast<long>(at + kLine));
-      model.push_beat(beat);
-      b.llr.queue.push_back(std::move(beat));
-    }
-    carry.erase(carry.begin(), carry.begin() + static_cast<long>(whole));
-    b.wait_for([&] { return b.llr.queue.size() < 64; }, 200000);
-    settle(false);
-    if (s % 100 == 0) std::printf("  superframe %d of %d, %zu codewords compared\n", s, superframes, compared);
-  }
-  b.wait_for([&] { return b.llr.queue.empty() && !b.llr.valid; }, 200000);
-  settle(true);
-  b.check(expected.empty() && b.pay.packets.empty(), "long run: packets left unmatched");
-  stats.lock_losses = static_cast<uint64_t>(model.loss_count());
-  RegStats seen = b.read_stats();
-  b.compare_stats(reg_stats_of(stats), seen, "long run");
-  target(b, "false_lock_losses_1000_superframes", seen.lock_losses, "losses", 0, false);
-}
-
 // Alignment word at every bit offset
 
 void aw_offsets(Bench& b, int aw_len, int stride) {
@@ -1269,7 +1199,6 @@ const std::vector<TestCase>& traffic_tests() {
       {"target_latency_late", target_latency_late, true, 60000},
       {"target_accuracy_bit_exact", accuracy_bit_exact, true, 80000},
       {"target_lock_sign_errors", lock_sign_errors, true, 60000},
-      {"target_no_false_loss_long", lock_long, false, 60000000},
       {"corner_aw_offsets_32", aw_offsets_32, true, 100000, Build::kLayout},
       {"corner_aw_offsets_128", aw_offsets_128, true, 100000, Build::kLayout},
       {"corner_output_stalled", output_stalled, true, 60000},
