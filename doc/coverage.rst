@@ -154,10 +154,10 @@ value in its range. Each point must be hit at least once.
      - ``czf_rx_framer``
      - The receive framer takes that state transition. The move from presync
        to hunt has one point for a hold and one for a missed word.
-   * - ``qbuf_full``, ``qbuf_bypass``
+   * - ``qbuf_full``, ``qbuf_lane_share``, ``qbuf_bypass``
      - ``czf_core_dp``
-     - A lane of the Q buffer holds all nine entries, or reads the entry
-       pushed in the same cycle
+     - A lane of the Q buffer holds all nine entries, holds eight (one for
+       each of its column blocks), or reads the entry pushed in the same cycle
    * - ``scoreboard_full``, ``scoreboard_bypass``
      - ``czf_core_ctrl``
      - Every remaining entry of a lane waits on a claimed column block, or a
@@ -207,4 +207,5 @@ needs a column block of the lane that the current layer has not claimed. At
 none, and the ninth entry appears to be unreachable in this configuration. This
 comes from reasoning about the issue rules and has not been proved. The point
 stays in the list as a known issue and is marked as such in
-``dv/cover/points.tsv``.
+``dv/cover/points.tsv``. ``qbuf_lane_share`` covers the fullest case that the
+issue rules allow.

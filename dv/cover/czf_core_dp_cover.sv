@@ -22,18 +22,23 @@ module czf_core_dp_cover
 );
 
   logic [LANES-1:0] full_lane;
+  logic [LANES-1:0] share_lane;
   logic [LANES-1:0] bypass_lane;
 
   // Flag full queues and reads of the entry being written
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       full_lane[lane]   = (32'(count[lane]) == QUEUE_DEPTH);
+      share_lane[lane]  = (32'(count[lane]) == SLOTS);
       bypass_lane[lane] = !flush && push[lane] && (rd_addr[lane] == wr_ptr[lane]);
     end
   end
 
   qbuf_full :
   cover property (@(posedge clk) disable iff (!rst_n) full_lane != '0);
+
+  qbuf_lane_share :
+  cover property (@(posedge clk) disable iff (!rst_n) share_lane != '0);
 
   qbuf_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass_lane != '0);
