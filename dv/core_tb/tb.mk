@@ -10,13 +10,16 @@ CORE_TB_VERILATOR_FLAGS = --cc --exe --build -j $(JOBS) --top-module $(CORE_TB_T
 	--output-split 4000 --output-split-cfuncs 4000 \
 	-CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath $(CORE_TB_DIR))" \
 	-MAKEFLAGS "$(OPT_TB)"
+
+# Simulation twins of the formal properties
+CORE_TB_PROPS := dv/formal/czf_core_ctrl_props.sv
 CORE_TB_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(LONG)),--long)
 
 .PHONY: test-core
 test-core:
 	@mkdir -p $(CORE_TB_BUILD)
 	verilator $(CORE_TB_VERILATOR_FLAGS) -Mdir $(CORE_TB_BUILD) -o Vcore_tb \
-		-f rtl/common.f -f rtl/core.f $(CORE_TB_DIR)/czf_core_harness.sv \
+		-f rtl/common.f -f rtl/core.f $(CORE_TB_DIR)/czf_core_harness.sv $(CORE_TB_PROPS) \
 		$(abspath $(CORE_TB_SOURCES)) > $(CORE_TB_BUILD)/build.log 2>&1 \
 		|| (tail -n 40 $(CORE_TB_BUILD)/build.log; exit 1)
 	$(CORE_TB_BUILD)/Vcore_tb $(CORE_TB_RUN_FLAGS)
