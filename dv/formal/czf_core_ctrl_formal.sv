@@ -350,7 +350,9 @@ module czf_core_ctrl_formal
     assert property (@(posedge clk) !rst_n || !unload_rd_en || in_flight == '0);
   end
 
-  // Reach a second codeword after a decode with two layers and two iterations
+  // Reach the end of a full decode of two layers and two iterations, and a second codeword
+  cover property (@(posedge clk) rst_n && 3'(u_ctrl.state) == 3'd1 && u_ctrl.drained
+      && !u_ctrl.stop && mb == MB_W'(2) && iter_limit == ITER_W'(2));
   cover property (@(posedge clk) rst_n && u_ctrl.start && unload_last && mb == MB_W'(2)
       && iter_limit == ITER_W'(2));
 

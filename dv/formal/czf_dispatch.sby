@@ -12,7 +12,9 @@ cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+owner: smtbmc yices
+blocks: abc pdr
+cover: smtbmc yices
 
 [script]
 owner: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_BLOCKS=0 --top czf_dispatch_formal czf_pkg.sv czf_rx_funnel.sv czf_dispatch.sv czf_dispatch_formal.sv

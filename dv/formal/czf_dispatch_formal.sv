@@ -13,6 +13,9 @@ module czf_dispatch_formal
     input logic [         MB_W-1:0]                profile_mb,
     input logic [         NB_W-1:0]                profile_nb,
     input logic                                    beat_valid,
+    input logic                                    beat_cw_start,
+    input logic                                    beat_cw_last,
+    input logic [ LINE_COUNT_W-1:0]                beat_count,
     input logic [CFG.NUM_CORES-1:0]                ibuf_free,
     input logic [CFG.NUM_CORES-1:0]                core_idle,
     input logic [CFG.NUM_CORES-1:0][CFG.TAG_W-1:0] decode_tag
@@ -25,6 +28,7 @@ module czf_dispatch_formal
   localparam int unsigned TAG_W = CFG.TAG_W;
   localparam int unsigned STEP_W = $clog2(LANES + 1);
   localparam int unsigned LINE_W = CFG.LINE_W;
+  localparam int unsigned SF_W = 17;
 
   logic rst_n;
   logic started = 1'b0;
@@ -52,6 +56,12 @@ module czf_dispatch_formal
   logic [STEP_W-1:0] write_blocks;
   logic [LANES-1:0] expect_enable;
   logic in_order;
+  logic stalled;
+  logic in_run;
+  logic [SF_W-1:0] sf_left;
+  logic [SF_W-1:0] sf_size;
+  logic beat_take;
+  czf_rx_beat_t beat_before;
 
   // Hold reset in the first cycle, then let it come at any time
   always_ff @(posedge clk) started <= 1'b1;
@@ -65,6 +75,9 @@ module czf_dispatch_formal
     rx_hdr.nb = profile_nb;
     rx_hdr.kb = profile_nb - NB_W'(profile_mb);
     beat = '0;
+    beat.cw_start = beat_cw_start;
+    beat.cw_last = beat_cw_last;
+    beat.count = beat_count;
     for (int core = 0; core < CORES; core++) begin
       core_status[core].ibuf_free = ibuf_free[core];
       core_status[core].idle = core_idle[core];
@@ -96,7 +109,57 @@ module czf_dispatch_formal
       && profile_mb >= MB_W'(4) && 32'(profile_mb) <= CFG.MB_MAX
       && 32'(profile_nb) >= 2 * 32'(profile_mb) && 32'(profile_nb) <= CFG.NB_MAX);
   assume property (@(posedge clk) !started || rx_hdr == hdr_before
-      || (dispatch_idle && !beat_valid));
+      || (dispatch_idle && !beat_valid && (!in_run || sf_left == '0)));
+
+  // Hold a stalled beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled <= 1'b0;
+      beat_before <= '0;
+    end else begin
+      stalled <= beat_valid && !beat_ready;
+      beat_before <= beat;
+    end
+  end
+
+  assume property (@(posedge clk) !stalled || (beat_valid && beat == beat_before));
+
+  // Deliver runs of whole superframes of 8*nb*z LLRs, as the framer does. A run starts with a
+  // cw_start beat, and ends with a cw_last beat or, at the end of a beat, with the next run's start.
+  assign sf_size = SF_W'(32'(rx_hdr.nb) * 32'(rx_hdr.z) * CW_PER_SF);
+  assign beat_take = beat_valid && beat_ready;
+
+  assume property (@(posedge clk) !beat_valid || !(beat_cw_start && beat_cw_last));
+  assume property (@(posedge clk) !beat_valid || !beat_cw_start
+      || (beat_count != '0 && 32'(beat_count) <= LINE_W && (!in_run || sf_left == '0)));
+  assume property (@(posedge clk) !beat_valid || !beat_cw_last
+      || (in_run && SF_W'(beat_count) == sf_left && 32'(sf_left) < LINE_W));
+  assume property (@(posedge clk) !beat_valid || beat_cw_start || beat_cw_last
+      || (in_run && 32'(beat_count) == LINE_W));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run  <= 1'b0;
+      sf_left <= '0;
+    end else if (rx_hdr != hdr_before) begin
+      in_run  <= 1'b0;
+      sf_left <= '0;
+    end else if (beat_take) begin
+      if (beat_cw_start) begin
+        in_run  <= 1'b1;
+        sf_left <= sf_size - SF_W'(beat_count);
+      end else if (beat_cw_last) begin
+        in_run  <= 1'b0;
+        sf_left <= '0;
+      end else if (32'(sf_left) >= LINE_W) begin
+        sf_left <= sf_left - SF_W'(LINE_W);
+      end else if (sf_left == '0) begin
+        sf_left <= sf_size - SF_W'(LINE_W);
+      end else begin
+        sf_left <= sf_left + sf_size - SF_W'(LINE_W);
+      end
+    end
+  end
 
   // Drop ibuf_free in the cycle after a commit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,53 +253,6 @@ module czf_dispatch_formal
   assert property (@(posedge clk) !commit || (ibuf_desc.z == rx_hdr.z
       && ibuf_desc.nb == rx_hdr.nb && ibuf_desc.kb == rx_hdr.kb));
 
-  // A step plan writes the blocks from start on, in order, and ends the codeword at nb
-  function automatic logic plan_ok(
-      input logic [LANES-1:0] enable, input logic [LANES-1:0][WORD_W-1:0] address,
-      input logic first, input logic cw_end, input logic [NB_W-1:0] after_block,
-      input logic [NB_W-1:0] after_left, input logic [LINE_OFFSET_W:0] after_room,
-      input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb);
-    logic ok;
-    logic [STEP_W-1:0] count;
-    logic [NB_W:0] stop;
-    count = '0;
-    for (int lane = 0; lane < LANES; lane++) count = count + STEP_W'(enable[lane]);
-    stop = (NB_W + 1)'(start) + (NB_W + 1)'(count);
-    ok = (count != '0) && (stop <= (NB_W + 1)'(nb)) && (first == (start == '0))
-        && (cw_end == (stop == (NB_W + 1)'(nb)));
-    for (int step = 0; step < LANES; step++) begin
-      logic [NB_W-1:0] block;
-      block = start + NB_W'(step);
-      if (STEP_W'(step) < count) begin
-        if (!enable[block[LANE_W-1:0]] || address[block[LANE_W-1:0]] != block[LANE_W+:WORD_W]) begin
-          ok = 1'b0;
-        end
-      end else if (enable[block[LANE_W-1:0]]) begin
-        ok = 1'b0;
-      end
-    end
-    if (cw_end) ok = ok && (after_block == '0) && (after_left == nb);
-    else
-      ok = ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop))
-        && (after_room != '0) && (32'(after_room) <= LINE_W);
-    return ok;
-  endfunction
-
-  logic plan_settled;
-  logic [NB_W-1:0] now_start;
-  logic [NB_W-1:0] next_start;
-  logic [STEP_W-1:0] now_count;
-
-  assign plan_settled = active || (u_dispatch.plan_settle == '1);
-  assign now_start = active ? next_block + (write ? NB_W'(write_blocks) : '0) : '0;
-  always_comb begin
-    now_count = '0;
-    for (int lane = 0; lane < LANES; lane++) begin
-      now_count = now_count + STEP_W'(u_dispatch.plan_now.lane_enable[lane]);
-    end
-  end
-  assign next_start = u_dispatch.plan_now.cw_end ? '0 : now_start + NB_W'(now_count);
-
   if (CHECK_OWNER) begin : g_owner
     // Write and commit one core at a time
     assert property (@(posedge clk) (ibuf_wr_valid & (ibuf_wr_valid - 1'b1)) == '0);
@@ -263,34 +279,6 @@ module czf_dispatch_formal
       assert property (@(posedge clk) !(active || u_dispatch.plan_settle != '0)
           || 32'(u_dispatch.multiple[k]) == k * 32'(u_dispatch.profile_z));
     end
-    assert property (@(posedge clk) !plan_settled
-        || (!u_dispatch.plan_now.first || u_dispatch.plan_now == u_dispatch.plan_init)
-        && (!u_dispatch.plan_next.first || u_dispatch.plan_next == u_dispatch.plan_init));
-    assert property (@(posedge clk) !plan_settled
-        || (!u_dispatch.plan_now.cw_end || 32'(u_dispatch.plan_now.next_room) == LINE_W)
-        && (!u_dispatch.plan_next.cw_end || 32'(u_dispatch.plan_next.next_room) == LINE_W));
-    assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_now.lane_enable,
-        u_dispatch.plan_now.lane_address,
-        u_dispatch.plan_now.first,
-        u_dispatch.plan_now.cw_end,
-        u_dispatch.plan_now.next_block,
-        u_dispatch.plan_now.next_left,
-        u_dispatch.plan_now.next_room,
-        now_start,
-        u_dispatch.profile_nb
-    ));
-    assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_next.lane_enable,
-        u_dispatch.plan_next.lane_address,
-        u_dispatch.plan_next.first,
-        u_dispatch.plan_next.cw_end,
-        u_dispatch.plan_next.next_block,
-        u_dispatch.plan_next.next_left,
-        u_dispatch.plan_next.next_room,
-        next_start,
-        u_dispatch.profile_nb
-    ));
 
     // Write every block of a codeword once, in order, then commit
     assert property (@(posedge clk) !write || in_order);

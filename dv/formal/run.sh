@@ -5,29 +5,33 @@ set -u
 out_dir=$1
 shift
 limit=${FORMAL_TIMEOUT:-600}
-failed=0
+parallel=${FORMAL_PARALLEL:-2}
 mkdir -p "$out_dir"
 
-for job in "$@"; do
-  unit=${job%%:*}
-  task=${job#*:}
-  sby_file=dv/formal/$unit.sby
-  work=$out_dir/${unit}_$task
-  log=$out_dir/${unit}_$task.log
+# Read one option of a task from its job file
+task_option() {
+  awk -v task="$2" -v key="$3" '
+    /^\[/ { section = $0; next }
+    section == "[options]" && ($0 ~ "^" task ": *" key || $0 ~ "^" key) {
+      sub("^" task ": *", ""); print $2; exit }' "$1"
+}
+
+run_job() {
+  local job=$1
+  local unit=${job%%:*}
+  local task=${job#*:}
+  local sby_file=dv/formal/$unit.sby
+  local work=$out_dir/${unit}_$task
+  local log=$out_dir/${unit}_$task.log
+  local engine mode depth start code seconds result free_start kind
 
   # Read the engine and the mode of this task from its job file
   engine=$(awk -v task="$task" '
     /^\[/ { section = $0; next }
     section == "[engines]" && ($0 ~ "^" task ":" || $0 !~ /:/) && NF {
       sub("^" task ": *", ""); print; exit }' "$sby_file")
-  mode=$(awk -v task="$task" '
-    /^\[/ { section = $0; next }
-    section == "[options]" && ($0 ~ "^" task ": *mode" || $0 ~ /^mode/) {
-      sub("^" task ": *", ""); print $2; exit }' "$sby_file")
-  depth=$(awk -v task="$task" '
-    /^\[/ { section = $0; next }
-    section == "[options]" && ($0 ~ "^" task ": *depth" || $0 ~ /^depth/) {
-      sub("^" task ": *", ""); print $2; exit }' "$sby_file")
+  mode=$(task_option "$sby_file" "$task" mode)
+  depth=$(task_option "$sby_file" "$task" depth)
 
   # Run the job, and count anything but PASS as a failure
   rm -rf "$work"
@@ -44,7 +48,7 @@ for job in "$@"; do
   fi
 
   # A progress job starts from every state that meets the invariants proved by the other jobs
-  free_start=$(grep -c "^$task: .*CHECK_PROGRESS=1" "$sby_file")
+  free_start=$(grep -c "^$task: .*CHECK_PROGRESS=1 .*--top czf_output_formal" "$sby_file")
   case "$mode" in
     prove) kind="unbounded, induction depth ${depth:-20}" ;;
     bmc)
@@ -62,12 +66,34 @@ for job in "$@"; do
   fi
 
   printf 'formal: %-22s %-7s %-16s %-36s %4d s\n' "$unit.$task" "$result" "$engine" "$kind" "$seconds"
+  echo "$result" > "$out_dir/${unit}_$task.result"
+  if [ "$result" != "PASS" ]; then
+    echo "formal: $unit.$task did not pass, see $log"
+  fi
+}
+
+# Run the jobs, a few at a time
+begin=$(date +%s)
+echo "formal: $# jobs, $parallel at a time"
+for job in "$@"; do
+  rm -f "$out_dir/${job%%:*}_${job#*:}.result"
+  while [ "$(jobs -rp | wc -l)" -ge "$parallel" ]; do
+    wait -n
+  done
+  run_job "$job" &
+done
+wait
+
+# Count every job without a PASS, including one that left no result
+failed=0
+for job in "$@"; do
+  result=$(cat "$out_dir/${job%%:*}_${job#*:}.result" 2>/dev/null)
   if [ "$result" != "PASS" ]; then
     failed=1
-    echo "formal: $unit.$task did not pass, see $log"
   fi
 done
 
+echo "formal: $(( $(date +%s) - begin )) s in all"
 if [ "$failed" -ne 0 ]; then
   echo "formal: FAILED"
   exit 1
