@@ -19,6 +19,7 @@ module czf_output_formal
     input logic [CFG.NUM_CORES-1:0][      Z_W-1:0] res_z,
     input logic [CFG.NUM_CORES-1:0][     NB_W-1:0] res_kb,
     input logic [CFG.NUM_CORES-1:0][ AW_LEN_W-1:0] res_align_len,
+    input logic [CFG.NUM_CORES-1:0]                res_checked,
     input logic                                    m_axis_pay_tready
 );
 
@@ -47,6 +48,7 @@ module czf_output_formal
   logic [CORES-1:0][Z_W-1:0] held_z;
   logic [CORES-1:0][NB_W-1:0] held_kb;
   logic [CORES-1:0][AW_LEN_W-1:0] held_align_len;
+  logic [CORES-1:0] held_checked;
 
   logic [TAG_W-1:0] expect_tag;
   logic [CW_INDEX_W-1:0] packet_index;
@@ -75,7 +77,7 @@ module czf_output_formal
       res[core].desc.align_len = res_align_len[core];
       res[core].desc.z = res_z[core];
       res[core].desc.kb = res_kb[core];
-      res[core].checked = 1'b1;
+      res[core].checked = res_checked[core];
     end
   end
 
@@ -111,6 +113,7 @@ module czf_output_formal
     held_z <= res_z;
     held_kb <= res_kb;
     held_align_len <= res_align_len;
+    held_checked <= res_checked;
   end
 
   for (genvar core = 0; core < CORES; core++) begin : g_core
@@ -130,7 +133,8 @@ module czf_output_formal
     assume property (@(posedge clk) rst_n || !res_valid[core]);
     assume property (@(posedge clk) !held[core] || (res_valid[core]
         && res_tag[core] == held_tag[core] && res_z[core] == held_z[core]
-        && res_kb[core] == held_kb[core] && res_align_len[core] == held_align_len[core]));
+        && res_kb[core] == held_kb[core] && res_align_len[core] == held_align_len[core]
+        && (res_checked[core] || !held_checked[core])));
     assume property (@(posedge clk) !res_valid[core] || legal);
 
     // Release only the waiting result with the next tag, and read only the oldest unreleased one
@@ -149,7 +153,7 @@ module czf_output_formal
   always_comb begin
     waiting = 1'b0;
     for (int core = 0; core < CORES; core++) begin
-      if (res_valid[core] && res[core].desc.tag == expect_tag) waiting = 1'b1;
+      if (res_valid[core] && res[core].desc.tag == expect_tag && res[core].checked) waiting = 1'b1;
     end
   end
 

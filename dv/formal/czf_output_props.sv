@@ -49,7 +49,7 @@ module czf_output_props
     waiting = 1'b0;
     released_res = '0;
     for (int core = 0; core < CORES; core++) begin
-      if (res_valid[core] && res[core].desc.tag == expect_tag) waiting = 1'b1;
+      if (res_valid[core] && res[core].desc.tag == expect_tag && res[core].checked) waiting = 1'b1;
       if (res_release[core]) released_res = res[core];
     end
   end
