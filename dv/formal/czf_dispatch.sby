@@ -7,13 +7,13 @@ cover
 owner: mode prove
 owner: depth 3
 blocks: mode prove
-blocks: depth 3
+blocks: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
 owner: smtbmc yices
-blocks: abc pdr
+blocks: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]

@@ -253,6 +253,95 @@ module czf_dispatch_formal
   assert property (@(posedge clk) !commit || (ibuf_desc.z == rx_hdr.z
       && ibuf_desc.nb == rx_hdr.nb && ibuf_desc.kb == rx_hdr.kb));
 
+  // A plan writes the blocks from start on, in order, ends the codeword at nb, and takes every
+  // block that fits in the window from its position
+  localparam int unsigned PLACE_W = LINE_OFFSET_W + 1;
+  localparam int unsigned MULT_W = $clog2(LANES * CFG.Z_MAX + LINE_W);
+
+  typedef struct packed {
+    logic ok;
+    logic [LINE_OFFSET_W-1:0] position;
+  } plan_check_t;
+
+  function automatic plan_check_t plan_check(
+      input logic [LANES-1:0] enable, input logic [LANES-1:0][WORD_W-1:0] address,
+      input logic [LANES-1:0][PLACE_W-1:0] offset, input logic first, input logic span,
+      input logic advance, input logic advance_both, input logic cw_end,
+      input logic [LINE_OFFSET_W-1:0] after_position, input logic [NB_W-1:0] after_block,
+      input logic [NB_W-1:0] after_left, input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb,
+      input logic [LANES:0][MULT_W-1:0] multiples);
+    plan_check_t check;
+    logic [STEP_W-1:0] count;
+    logic [NB_W:0] stop;
+    logic [PLACE_W-1:0] position;
+    logic [MULT_W-1:0] reach;
+    count = '0;
+    for (int lane = 0; lane < LANES; lane++) count = count + STEP_W'(enable[lane]);
+    position = offset[start[LANE_W-1:0]];
+    stop = (NB_W + 1)'(start) + (NB_W + 1)'(count);
+    reach = MULT_W'(position) + multiples[count];
+    check.position = position[LINE_OFFSET_W-1:0];
+    check.ok = (count != '0) && (stop <= (NB_W + 1)'(nb)) && (first == (start == '0))
+        && (cw_end == (stop == (NB_W + 1)'(nb))) && !position[LINE_OFFSET_W]
+        && (reach <= MULT_W'(2 * LINE_W)) && (after_position == reach[LINE_OFFSET_W-1:0])
+        && (span == (reach > MULT_W'(LINE_W))) && (advance == (reach >= MULT_W'(LINE_W)))
+        && (advance_both == (reach == MULT_W'(2 * LINE_W)))
+        && (32'(count) == LANES || cw_end
+        || MULT_W'(position) + multiples[count + 1'b1] > MULT_W'(2 * LINE_W));
+    for (int step = 0; step < LANES; step++) begin
+      logic [NB_W-1:0] block;
+      block = start + NB_W'(step);
+      if (STEP_W'(step) < count) begin
+        if (!enable[block[LANE_W-1:0]] || address[block[LANE_W-1:0]] != block[LANE_W+:WORD_W]
+            || offset[block[LANE_W-1:0]] != PLACE_W'(MULT_W'(position) + multiples[step])) begin
+          check.ok = 1'b0;
+        end
+      end else if (enable[block[LANE_W-1:0]]) begin
+        check.ok = 1'b0;
+      end
+    end
+    if (cw_end) check.ok = check.ok && (after_block == '0) && (after_left == nb);
+    else check.ok = check.ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop));
+    return check;
+  endfunction
+
+  logic plan_settled;
+  logic plan_loaded;
+  logic plans_linked;
+  logic [NB_W-1:0] now_start;
+  logic [NB_W-1:0] next_start;
+  logic [STEP_W-1:0] now_count;
+  plan_check_t now_check;
+  plan_check_t next_check;
+
+  assign plan_loaded = active || (u_dispatch.plan_settle >= 3'd2);
+  assign plan_settled = active || (u_dispatch.plan_settle >= 3'd3);
+  assign now_start = active ? next_block + (write ? NB_W'(write_blocks) : '0) : '0;
+  always_comb begin
+    now_count = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      now_count = now_count + STEP_W'(u_dispatch.plan_now.lane_enable[lane]);
+    end
+  end
+  assign next_start = u_dispatch.plan_now.cw_end ? '0 : now_start + NB_W'(now_count);
+  assign now_check = plan_check(u_dispatch.plan_now.lane_enable,
+      u_dispatch.plan_now.lane_address, u_dispatch.plan_now.lane_offset,
+      u_dispatch.plan_now.first, u_dispatch.plan_now.span, u_dispatch.plan_now.advance,
+      u_dispatch.plan_now.advance_both, u_dispatch.plan_now.cw_end, u_dispatch.plan_now.next_position,
+      u_dispatch.plan_now.next_block, u_dispatch.plan_now.next_left, now_start,
+      u_dispatch.profile_nb, u_dispatch.multiple);
+  assign next_check = plan_check(u_dispatch.plan_next.lane_enable,
+      u_dispatch.plan_next.lane_address, u_dispatch.plan_next.lane_offset,
+      u_dispatch.plan_next.first, u_dispatch.plan_next.span, u_dispatch.plan_next.advance,
+      u_dispatch.plan_next.advance_both, u_dispatch.plan_next.cw_end, u_dispatch.plan_next.next_position,
+      u_dispatch.plan_next.next_block, u_dispatch.plan_next.next_left, next_start,
+      u_dispatch.profile_nb, u_dispatch.multiple);
+
+  // The next plan follows the current one, except after a reload from a new run position
+  assign plans_linked = active || (u_dispatch.reload_age == 2'd2)
+      || (u_dispatch.front_valid && !u_dispatch.front_cw_start)
+      || (!u_dispatch.front_valid && in_run);
+
   if (CHECK_OWNER) begin : g_owner
     // Write and commit one core at a time
     assert property (@(posedge clk) (ibuf_wr_valid & (ibuf_wr_valid - 1'b1)) == '0);
@@ -279,6 +368,29 @@ module czf_dispatch_formal
       assert property (@(posedge clk) !(active || u_dispatch.plan_settle != '0)
           || 32'(u_dispatch.multiple[k]) == k * 32'(u_dispatch.profile_z));
     end
+    assert property (@(posedge clk) !u_dispatch.back_valid || u_dispatch.front_valid);
+    assert property (@(posedge clk) !u_dispatch.front_valid
+        || !(u_dispatch.front_cw_start && u_dispatch.front_cw_last));
+    assert property (@(posedge clk) !u_dispatch.back_valid
+        || !(u_dispatch.back_cw_start && u_dispatch.back_cw_last));
+    assert property (@(posedge clk) !(u_dispatch.front_valid && u_dispatch.front_cw_last) || !in_run
+        || (u_dispatch.back_valid && u_dispatch.back_cw_start));
+    assert property (@(posedge clk) !u_dispatch.back_valid || in_run == !u_dispatch.back_cw_last);
+    assert property (@(posedge clk) !u_dispatch.front_valid || u_dispatch.back_valid
+        || in_run == !u_dispatch.front_cw_last);
+    assert property (@(posedge clk) !plan_loaded || now_check.ok);
+    assert property (@(posedge clk) !plan_settled || !plans_linked || (next_check.ok
+        && next_check.position == u_dispatch.plan_now.next_position));
+    assert property (@(posedge clk) !active || u_dispatch.plan_settle == '1);
+    assert property (@(posedge clk) u_dispatch.reload_age != 2'd3);
+    assert property (@(posedge clk) u_dispatch.plan_settle == '0
+        || (u_dispatch.profile_z == hdr_before.z && u_dispatch.profile_nb == hdr_before.nb));
+    assert property (@(posedge clk) (u_dispatch.front_valid ? u_dispatch.front_cw_start : !in_run)
+        || u_dispatch.plan_settle == '1);
+    assert property (@(posedge clk) u_dispatch.plan_settle == '0 || u_dispatch.reload_age == '0
+        || (u_dispatch.plan_now.first && now_check.position == u_dispatch.plan_source));
+    assert property (@(posedge clk) !plan_settled || active || u_dispatch.front_valid || !in_run
+        || now_check.position == '0);
 
     // Write every block of a codeword once, in order, then commit
     assert property (@(posedge clk) !write || in_order);
