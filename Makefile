@@ -70,5 +70,5 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry point, with the mutants after the unit tests they rely on
-ci: lint elab test
+ci: lint elab test formal
 	$(MAKE) --no-print-directory --output-sync=none mutants-ci
