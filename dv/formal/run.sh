@@ -65,7 +65,7 @@ run_job() {
     kind="unbounded"
   fi
 
-  printf 'formal: %-22s %-7s %-16s %-36s %4d s\n' "$unit.$task" "$result" "$engine" "$kind" "$seconds"
+  printf 'formal: %-26s %-7s %-16s %-36s %4d s\n' "$unit.$task" "$result" "$engine" "$kind" "$seconds"
   echo "$result" > "$out_dir/${unit}_$task.result"
   if [ "$result" != "PASS" ]; then
     echo "formal: $unit.$task did not pass, see $log"
