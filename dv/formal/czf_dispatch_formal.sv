@@ -61,6 +61,7 @@ module czf_dispatch_formal
   logic [SF_W-1:0] sf_left;
   logic [SF_W-1:0] sf_size;
   logic beat_take;
+  logic run_unaligned;
   czf_rx_beat_t beat_before;
 
   // Hold reset in the first cycle, then let it come at any time
@@ -136,6 +137,11 @@ module czf_dispatch_formal
       || (in_run && SF_W'(beat_count) == sf_left && 32'(sf_left) < LINE_W));
   assume property (@(posedge clk) !beat_valid || beat_cw_start || beat_cw_last
       || (in_run && 32'(beat_count) == LINE_W));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_unaligned <= 1'b0;
+    else if (beat_take && beat_cw_start) run_unaligned <= (32'(beat_count) != LINE_W);
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -400,8 +406,10 @@ module czf_dispatch_formal
         && 32'(next_block) + 32'(write ? write_blocks : '0) == 32'(rx_hdr.nb)));
   end
 
-  // Reach a second codeword committed to the second core, and a third codeword
+  // Reach a second codeword committed to the second core, a third codeword, and a commit in a
+  // run that starts inside a beat
   cover property (@(posedge clk) rst_n && ibuf_commit[1] && commit_count == TAG_W'(1));
   cover property (@(posedge clk) rst_n && commit_count == TAG_W'(3));
+  cover property (@(posedge clk) rst_n && commit && run_unaligned);
 
 endmodule
