@@ -113,11 +113,10 @@ With two jobs at a time the whole target took 280 s on a shared 8-core machine
 The cover jobs show that the constrained inputs still let each unit do its
 work, so the proofs are not vacuous. They reach a codeword committed to the
 second core, a third codeword and a commit in a run that starts inside a beat
-(dispatcher), a full decode of two layers and
-two iterations and the start of the next codeword (core control), the end of
-the packet of the third codeword (flow), three packets ended and a release
-from the second core while the first one waits (output), and a receive switch
-and a transmit switch alone (switch).
+(dispatcher), a full decode of two layers and two iterations and the start of
+the next codeword (core control), the end of the packet of the third codeword
+(flow), three packets ended and a release from the second core while the first
+one waits (output), and a receive switch and a transmit switch alone (switch).
 
 Dispatcher
 ----------
