@@ -39,7 +39,7 @@ k-induction job whose induction step fails reports ``UNKNOWN``, and its trace
 (``trace_induct.vcd``) can start from a state that is not reachable. To get a
 trace from reset, you run the same task in ``mode bmc`` with a larger depth.
 ``FORMAL_TIMEOUT`` sets the limit of one job in seconds (600 by default).
-With two jobs at a time the whole target took 280 s on a shared 8-core machine
+With two jobs at a time the whole target took 301 s on a shared 8-core machine
 (``make formal``), most of it in ``czf_dispatch.blocks``.
 
 .. list-table::
