@@ -72,5 +72,5 @@ clean:
 
 # The CI entry point. Coverage runs every suite of make test on coverage builds, so
 # the suites are not built twice, and the mutants follow the tests they rely on.
-ci: lint elab coverage
+ci: lint elab coverage formal
 	$(MAKE) --no-print-directory --output-sync=none mutants-ci

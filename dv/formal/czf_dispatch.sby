@@ -7,12 +7,14 @@ cover
 owner: mode prove
 owner: depth 3
 blocks: mode prove
-blocks: depth 3
+blocks: depth 2
 cover: mode cover
 cover: depth 24
 
 [engines]
-smtbmc yices
+owner: smtbmc yices
+blocks: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 owner: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_BLOCKS=0 --top czf_dispatch_formal czf_pkg.sv czf_rx_funnel.sv czf_dispatch.sv czf_dispatch_formal.sv

@@ -13,6 +13,9 @@ module czf_dispatch_formal
     input logic [         MB_W-1:0]                profile_mb,
     input logic [         NB_W-1:0]                profile_nb,
     input logic                                    beat_valid,
+    input logic                                    beat_cw_start,
+    input logic                                    beat_cw_last,
+    input logic [ LINE_COUNT_W-1:0]                beat_count,
     input logic [CFG.NUM_CORES-1:0]                ibuf_free,
     input logic [CFG.NUM_CORES-1:0]                core_idle,
     input logic [CFG.NUM_CORES-1:0][CFG.TAG_W-1:0] decode_tag
@@ -25,6 +28,7 @@ module czf_dispatch_formal
   localparam int unsigned TAG_W = CFG.TAG_W;
   localparam int unsigned STEP_W = $clog2(LANES + 1);
   localparam int unsigned LINE_W = CFG.LINE_W;
+  localparam int unsigned SF_W = 17;
 
   logic rst_n;
   logic started = 1'b0;
@@ -52,6 +56,13 @@ module czf_dispatch_formal
   logic [STEP_W-1:0] write_blocks;
   logic [LANES-1:0] expect_enable;
   logic in_order;
+  logic stalled;
+  logic in_run;
+  logic [SF_W-1:0] sf_left;
+  logic [SF_W-1:0] sf_size;
+  logic beat_take;
+  logic run_unaligned;
+  czf_rx_beat_t beat_before;
 
   // Hold reset in the first cycle, then let it come at any time
   always_ff @(posedge clk) started <= 1'b1;
@@ -65,6 +76,9 @@ module czf_dispatch_formal
     rx_hdr.nb = profile_nb;
     rx_hdr.kb = profile_nb - NB_W'(profile_mb);
     beat = '0;
+    beat.cw_start = beat_cw_start;
+    beat.cw_last = beat_cw_last;
+    beat.count = beat_count;
     for (int core = 0; core < CORES; core++) begin
       core_status[core].ibuf_free = ibuf_free[core];
       core_status[core].idle = core_idle[core];
@@ -96,7 +110,62 @@ module czf_dispatch_formal
       && profile_mb >= MB_W'(4) && 32'(profile_mb) <= CFG.MB_MAX
       && 32'(profile_nb) >= 2 * 32'(profile_mb) && 32'(profile_nb) <= CFG.NB_MAX);
   assume property (@(posedge clk) !started || rx_hdr == hdr_before
-      || (dispatch_idle && !beat_valid));
+      || (dispatch_idle && !beat_valid && (!in_run || sf_left == '0)));
+
+  // Hold a stalled beat
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stalled <= 1'b0;
+      beat_before <= '0;
+    end else begin
+      stalled <= beat_valid && !beat_ready;
+      beat_before <= beat;
+    end
+  end
+
+  assume property (@(posedge clk) !stalled || (beat_valid && beat == beat_before));
+
+  // Deliver runs of whole superframes of 8*nb*z LLRs, as the framer does. A run starts with a
+  // cw_start beat, and ends with a cw_last beat or, at the end of a beat, with the next run's start.
+  assign sf_size = SF_W'(32'(rx_hdr.nb) * 32'(rx_hdr.z) * CW_PER_SF);
+  assign beat_take = beat_valid && beat_ready;
+
+  assume property (@(posedge clk) !beat_valid || !(beat_cw_start && beat_cw_last));
+  assume property (@(posedge clk) !beat_valid || !beat_cw_start
+      || (beat_count != '0 && 32'(beat_count) <= LINE_W && (!in_run || sf_left == '0)));
+  assume property (@(posedge clk) !beat_valid || !beat_cw_last
+      || (in_run && SF_W'(beat_count) == sf_left && 32'(sf_left) < LINE_W));
+  assume property (@(posedge clk) !beat_valid || beat_cw_start || beat_cw_last
+      || (in_run && 32'(beat_count) == LINE_W));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) run_unaligned <= 1'b0;
+    else if (beat_take && beat_cw_start) run_unaligned <= (32'(beat_count) != LINE_W);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_run  <= 1'b0;
+      sf_left <= '0;
+    end else if (rx_hdr != hdr_before) begin
+      in_run  <= 1'b0;
+      sf_left <= '0;
+    end else if (beat_take) begin
+      if (beat_cw_start) begin
+        in_run  <= 1'b1;
+        sf_left <= sf_size - SF_W'(beat_count);
+      end else if (beat_cw_last) begin
+        in_run  <= 1'b0;
+        sf_left <= '0;
+      end else if (32'(sf_left) >= LINE_W) begin
+        sf_left <= sf_left - SF_W'(LINE_W);
+      end else if (sf_left == '0) begin
+        sf_left <= sf_size - SF_W'(LINE_W);
+      end else begin
+        sf_left <= sf_left + sf_size - SF_W'(LINE_W);
+      end
+    end
+  end
 
   // Drop ibuf_free in the cycle after a commit
   always_ff @(posedge clk or negedge rst_n) begin
@@ -190,44 +259,69 @@ module czf_dispatch_formal
   assert property (@(posedge clk) !commit || (ibuf_desc.z == rx_hdr.z
       && ibuf_desc.nb == rx_hdr.nb && ibuf_desc.kb == rx_hdr.kb));
 
-  // A step plan writes the blocks from start on, in order, and ends the codeword at nb
-  function automatic logic plan_ok(
-      input logic [LANES-1:0] enable, input logic [LANES-1:0][WORD_W-1:0] address,
-      input logic first, input logic cw_end, input logic [NB_W-1:0] after_block,
-      input logic [NB_W-1:0] after_left, input logic [LINE_OFFSET_W:0] after_room,
-      input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb);
+  // A plan writes the blocks from start on, in order, ends the codeword at nb, and takes every
+  // block that fits in the window from its position
+  localparam int unsigned PLACE_W = LINE_OFFSET_W + 1;
+  localparam int unsigned MULT_W = $clog2(LANES * CFG.Z_MAX + LINE_W);
+
+  typedef struct packed {
     logic ok;
+    logic [LINE_OFFSET_W-1:0] position;
+  } plan_check_t;
+
+  function automatic plan_check_t plan_check(
+      input logic [LANES-1:0] enable, input logic [LANES-1:0][WORD_W-1:0] address,
+      input logic [LANES-1:0][PLACE_W-1:0] offset, input logic first, input logic span,
+      input logic advance, input logic advance_both, input logic cw_end,
+      input logic [LINE_OFFSET_W-1:0] after_position, input logic [NB_W-1:0] after_block,
+      input logic [NB_W-1:0] after_left, input logic [NB_W-1:0] start, input logic [NB_W-1:0] nb,
+      input logic [LANES:0][MULT_W-1:0] multiples);
+    plan_check_t check;
     logic [STEP_W-1:0] count;
     logic [NB_W:0] stop;
+    logic [PLACE_W-1:0] position;
+    logic [MULT_W-1:0] reach;
     count = '0;
     for (int lane = 0; lane < LANES; lane++) count = count + STEP_W'(enable[lane]);
+    position = offset[start[LANE_W-1:0]];
     stop = (NB_W + 1)'(start) + (NB_W + 1)'(count);
-    ok = (count != '0) && (stop <= (NB_W + 1)'(nb)) && (first == (start == '0))
-        && (cw_end == (stop == (NB_W + 1)'(nb)));
+    reach = MULT_W'(position) + multiples[count];
+    check.position = position[LINE_OFFSET_W-1:0];
+    check.ok = (count != '0) && (stop <= (NB_W + 1)'(nb)) && (first == (start == '0))
+        && (cw_end == (stop == (NB_W + 1)'(nb))) && !position[LINE_OFFSET_W]
+        && (reach <= MULT_W'(2 * LINE_W)) && (after_position == reach[LINE_OFFSET_W-1:0])
+        && (span == (reach > MULT_W'(LINE_W))) && (advance == (reach >= MULT_W'(LINE_W)))
+        && (advance_both == (reach == MULT_W'(2 * LINE_W)))
+        && (32'(count) == LANES || cw_end
+        || MULT_W'(position) + multiples[count + 1'b1] > MULT_W'(2 * LINE_W));
     for (int step = 0; step < LANES; step++) begin
       logic [NB_W-1:0] block;
       block = start + NB_W'(step);
       if (STEP_W'(step) < count) begin
-        if (!enable[block[LANE_W-1:0]] || address[block[LANE_W-1:0]] != block[LANE_W+:WORD_W]) begin
-          ok = 1'b0;
+        if (!enable[block[LANE_W-1:0]] || address[block[LANE_W-1:0]] != block[LANE_W+:WORD_W]
+            || offset[block[LANE_W-1:0]] != PLACE_W'(MULT_W'(position) + multiples[step])) begin
+          check.ok = 1'b0;
         end
       end else if (enable[block[LANE_W-1:0]]) begin
-        ok = 1'b0;
+        check.ok = 1'b0;
       end
     end
-    if (cw_end) ok = ok && (after_block == '0) && (after_left == nb);
-    else
-      ok = ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop))
-        && (after_room != '0) && (32'(after_room) <= LINE_W);
-    return ok;
+    if (cw_end) check.ok = check.ok && (after_block == '0) && (after_left == nb);
+    else check.ok = check.ok && (after_block == NB_W'(stop)) && (after_left == nb - NB_W'(stop));
+    return check;
   endfunction
 
   logic plan_settled;
+  logic plan_loaded;
+  logic plans_linked;
   logic [NB_W-1:0] now_start;
   logic [NB_W-1:0] next_start;
   logic [STEP_W-1:0] now_count;
+  plan_check_t now_check;
+  plan_check_t next_check;
 
-  assign plan_settled = active || (u_dispatch.plan_settle == '1);
+  assign plan_loaded = active || (u_dispatch.plan_settle >= 3'd2);
+  assign plan_settled = active || (u_dispatch.plan_settle >= 3'd3);
   assign now_start = active ? next_block + (write ? NB_W'(write_blocks) : '0) : '0;
   always_comb begin
     now_count = '0;
@@ -236,6 +330,23 @@ module czf_dispatch_formal
     end
   end
   assign next_start = u_dispatch.plan_now.cw_end ? '0 : now_start + NB_W'(now_count);
+  assign now_check = plan_check(u_dispatch.plan_now.lane_enable,
+      u_dispatch.plan_now.lane_address, u_dispatch.plan_now.lane_offset,
+      u_dispatch.plan_now.first, u_dispatch.plan_now.span, u_dispatch.plan_now.advance,
+      u_dispatch.plan_now.advance_both, u_dispatch.plan_now.cw_end, u_dispatch.plan_now.next_position,
+      u_dispatch.plan_now.next_block, u_dispatch.plan_now.next_left, now_start,
+      u_dispatch.profile_nb, u_dispatch.multiple);
+  assign next_check = plan_check(u_dispatch.plan_next.lane_enable,
+      u_dispatch.plan_next.lane_address, u_dispatch.plan_next.lane_offset,
+      u_dispatch.plan_next.first, u_dispatch.plan_next.span, u_dispatch.plan_next.advance,
+      u_dispatch.plan_next.advance_both, u_dispatch.plan_next.cw_end, u_dispatch.plan_next.next_position,
+      u_dispatch.plan_next.next_block, u_dispatch.plan_next.next_left, next_start,
+      u_dispatch.profile_nb, u_dispatch.multiple);
+
+  // The next plan follows the current one, except after a reload from a new run position
+  assign plans_linked = active || (u_dispatch.reload_age == 2'd2)
+      || (u_dispatch.front_valid && !u_dispatch.front_cw_start)
+      || (!u_dispatch.front_valid && in_run);
 
   if (CHECK_OWNER) begin : g_owner
     // Write and commit one core at a time
@@ -263,34 +374,29 @@ module czf_dispatch_formal
       assert property (@(posedge clk) !(active || u_dispatch.plan_settle != '0)
           || 32'(u_dispatch.multiple[k]) == k * 32'(u_dispatch.profile_z));
     end
-    assert property (@(posedge clk) !plan_settled
-        || (!u_dispatch.plan_now.first || u_dispatch.plan_now == u_dispatch.plan_init)
-        && (!u_dispatch.plan_next.first || u_dispatch.plan_next == u_dispatch.plan_init));
-    assert property (@(posedge clk) !plan_settled
-        || (!u_dispatch.plan_now.cw_end || 32'(u_dispatch.plan_now.next_room) == LINE_W)
-        && (!u_dispatch.plan_next.cw_end || 32'(u_dispatch.plan_next.next_room) == LINE_W));
-    assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_now.lane_enable,
-        u_dispatch.plan_now.lane_address,
-        u_dispatch.plan_now.first,
-        u_dispatch.plan_now.cw_end,
-        u_dispatch.plan_now.next_block,
-        u_dispatch.plan_now.next_left,
-        u_dispatch.plan_now.next_room,
-        now_start,
-        u_dispatch.profile_nb
-    ));
-    assert property (@(posedge clk) !plan_settled || plan_ok(
-        u_dispatch.plan_next.lane_enable,
-        u_dispatch.plan_next.lane_address,
-        u_dispatch.plan_next.first,
-        u_dispatch.plan_next.cw_end,
-        u_dispatch.plan_next.next_block,
-        u_dispatch.plan_next.next_left,
-        u_dispatch.plan_next.next_room,
-        next_start,
-        u_dispatch.profile_nb
-    ));
+    assert property (@(posedge clk) !u_dispatch.back_valid || u_dispatch.front_valid);
+    assert property (@(posedge clk) !u_dispatch.front_valid
+        || !(u_dispatch.front_cw_start && u_dispatch.front_cw_last));
+    assert property (@(posedge clk) !u_dispatch.back_valid
+        || !(u_dispatch.back_cw_start && u_dispatch.back_cw_last));
+    assert property (@(posedge clk) !(u_dispatch.front_valid && u_dispatch.front_cw_last) || !in_run
+        || (u_dispatch.back_valid && u_dispatch.back_cw_start));
+    assert property (@(posedge clk) !u_dispatch.back_valid || in_run == !u_dispatch.back_cw_last);
+    assert property (@(posedge clk) !u_dispatch.front_valid || u_dispatch.back_valid
+        || in_run == !u_dispatch.front_cw_last);
+    assert property (@(posedge clk) !plan_loaded || now_check.ok);
+    assert property (@(posedge clk) !plan_settled || !plans_linked || (next_check.ok
+        && next_check.position == u_dispatch.plan_now.next_position));
+    assert property (@(posedge clk) !active || u_dispatch.plan_settle == '1);
+    assert property (@(posedge clk) u_dispatch.reload_age != 2'd3);
+    assert property (@(posedge clk) u_dispatch.plan_settle == '0
+        || (u_dispatch.profile_z == hdr_before.z && u_dispatch.profile_nb == hdr_before.nb));
+    assert property (@(posedge clk) (u_dispatch.front_valid ? u_dispatch.front_cw_start : !in_run)
+        || u_dispatch.plan_settle == '1);
+    assert property (@(posedge clk) u_dispatch.plan_settle == '0 || u_dispatch.reload_age == '0
+        || (u_dispatch.plan_now.first && now_check.position == u_dispatch.plan_source));
+    assert property (@(posedge clk) !plan_settled || active || u_dispatch.front_valid || !in_run
+        || now_check.position == '0);
 
     // Write every block of a codeword once, in order, then commit
     assert property (@(posedge clk) !write || in_order);
@@ -300,8 +406,10 @@ module czf_dispatch_formal
         && 32'(next_block) + 32'(write ? write_blocks : '0) == 32'(rx_hdr.nb)));
   end
 
-  // Reach a second codeword committed to the second core, and a third codeword
+  // Reach a second codeword committed to the second core, a third codeword, and a commit in a
+  // run that starts inside a beat
   cover property (@(posedge clk) rst_n && ibuf_commit[1] && commit_count == TAG_W'(1));
   cover property (@(posedge clk) rst_n && commit_count == TAG_W'(3));
+  cover property (@(posedge clk) rst_n && commit && run_unaligned);
 
 endmodule
