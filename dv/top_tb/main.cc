@@ -17,13 +17,7 @@ namespace top_tb { const std::vector<TestCase>& corner_tests(); }
 namespace top_tb { const std::vector<TestCase>& long_tests(); }
 
 // Cases listed as known issues in the README
-static const std::set<std::string> kExpectedFailures = {
-    // Output property twin's release bound fires while a long final check holds tlast
-    "corner_tlast_stall_uncorrectable",
-    "corner_check_outlasts_mb4",
-    "corner_check_outlasts_mb16",
-    "corner_check_outlasts_one_beat",
-};
+static const std::set<std::string> kExpectedFailures = {};
 
 // Place a case that its file leaves unmarked. Register cases stay on the full-size build until
 // they are marked, because the layout build starts with no profile on either side.
