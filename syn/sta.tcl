@@ -21,6 +21,23 @@ if {[llength $flops] > 0} {
   puts $handle "No flops"
   close $handle
 }
+
+# Report the paths into and out of a part cut out of the unit, whose pins are ports
+# named after its instance
+set cut_inputs {}
+set cut_outputs {}
+foreach port [get_ports -quiet *.*] {
+  if {[get_property $port direction] eq "output"} {
+    lappend cut_outputs $port
+  } else {
+    lappend cut_inputs $port
+  }
+}
+if {[llength $cut_outputs] > 0} {
+  report_checks -path_delay max -to $cut_outputs -group_path_count 1 -digits 1 > $out/cut.txt
+  report_checks -path_delay max -from $cut_inputs -group_path_count 1 -digits 1 >> $out/cut.txt
+}
+
 report_worst_slack -max -digits 1 > $out/wns.txt
 report_wns -digits 1 >> $out/wns.txt
 report_tns -digits 1 >> $out/wns.txt

@@ -9,12 +9,14 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 # Runs at full size and at the layout size. A run is named after its top module unless
 # set otherwise below. The full-size czf_core and czf_top do not fit this machine, so the
 # core is timed by its parts at full size and whole at the layout size with its RAMs as
-# macros. Its flop arrays are counted from the RAM wrapper alone, once per shape.
+# macros. Its flop arrays are counted from the RAM wrapper alone, once per shape. The
+# receive framer takes more than two hours whole, so it is also timed without its hunt
+# correlators (czf_rx_framer_shell), which have their own run.
 SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_core_check \
-  czf_hunt czf_encoder czf_tx_short_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_dispatch czf_output czf_regs \
-  czf_profile
+  czf_hunt czf_encoder czf_tx_short_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_rx_framer_shell \
+  czf_dispatch czf_output czf_regs czf_profile_macro
 SYN_RUNS_LAYOUT ?= czf_core_macro $(SYN_RAMS_LAYOUT) $(addsuffix _macro,$(SYN_RAMS_LAYOUT)) \
-  czf_tx czf_rx_framer czf_dispatch czf_output czf_regs czf_profile
+  czf_tx czf_rx_framer czf_rx_framer_shell czf_dispatch czf_output czf_regs czf_profile
 
 # File lists by area
 SYN_F_CORE = rtl/common.f rtl/core.f
@@ -58,10 +60,16 @@ SYN_F_czf_tx_short_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_gearbox = $(SYN_F_TX)
 SYN_F_czf_tx = $(SYN_F_TX)
 SYN_F_czf_rx_framer = $(SYN_F_RX)
+SYN_TOP_czf_rx_framer_shell = czf_rx_framer
+SYN_F_czf_rx_framer_shell = $(SYN_F_RX)
+SYN_BLACKBOX_czf_rx_framer_shell = czf_hunt
 SYN_F_czf_dispatch = $(SYN_F_RX)
 SYN_F_czf_output = $(SYN_F_OUT)
 SYN_F_czf_regs = $(SYN_F_REGS)
 SYN_F_czf_profile = $(SYN_F_REGS)
+SYN_TOP_czf_profile_macro = czf_profile
+SYN_F_czf_profile_macro = $(SYN_F_REGS)
+SYN_RAM_czf_profile_macro = macro
 
 # Sources of a run, from its file lists, so that a run repeats only when they change
 SYN_SCRIPTS = syn/synth.tcl syn/czf_ram_1r1w_macro.sv
@@ -84,6 +92,7 @@ syn_run = @run=$(notdir $(@D)); out=$(@D); mkdir -p $$out; \
     SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
     SYN_FILELISTS="$(call syn_setting,F,$(notdir $(@D)),rtl/czf.f)" \
     SYN_CFG="$(SYN_CFG_$(notdir $(@D)))" SYN_PARAMS="$(SYN_PARAMS_$(notdir $(@D)))" \
+    SYN_BLACKBOX="$(SYN_BLACKBOX_$(notdir $(@D)))" \
     SYN_RAM=$(call syn_setting,RAM,$(notdir $(@D)),flops) \
     yosys -q -l $$out/synth.log -c syn/synth.tcl > /dev/null || \
     { echo "synth: $$run failed, see $$out/synth.log"; exit 1; }; \

@@ -58,8 +58,20 @@ foreach filelist $filelists {
 }
 
 # Read and flatten
+set blackboxes [env_or SYN_BLACKBOX ""]
+foreach module $blackboxes {
+  lappend options --blackboxed-module $module
+}
 read_slang {*}$options --top $top {*}$files
 hierarchy -check -top $top
+
+# Cut out a part timed in its own run. Its pins become ports of the unit, with
+# the same port delays as every other port, and its clock pin is dropped.
+foreach module $blackboxes {
+  expose -evert $top/t:$module
+  delete -port $top/w:*.clk
+}
+hierarchy -top $top
 
 # Run the coarse and fine steps of synth without its check pass, which takes tens of
 # minutes on the wide row loops, and without its generic abc, which the mapped abc repeats
