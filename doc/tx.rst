@@ -125,9 +125,9 @@ systematic run in the beat.
 
 The framer gives a short profile one piece per beat, planned by
 ``czf_tx_short_plan``. The framer keeps the start of the oldest unfinished
-codeword relative to the beat start, and the plan adds the registered
-offsets of the next two codewords' starts, systematic ends, parity ends and
-alignment word ends, and cuts up to three systematic runs from them. A third
+codeword relative to the beat start. The plan holds the start, systematic
+end, parity end and alignment word end of that codeword and the next two in
+registers, and cuts up to three systematic runs from them. A third
 payload funnel fills the third run. The piece lists each codeword whose
 systematic run ends in the beat, with its start and its end. The superframe
 boundary can fall anywhere in the piece, and a stop, a switch or a cancelled
@@ -176,10 +176,23 @@ end is held and added to the next piece, which is always the next beat. The
 gearbox starts the line as soon as the first short result is ready. The
 placement is a 9-level shift of 128 bits, in parallel with the long placers.
 
-The plan of a short beat is a chain of about five 16-bit additions,
-comparisons and selections (start plus offset, clipping to the beat, the
-alignment word, the payload count and its running sums). It is the framer's
-longest path and misses the clock period (see Known limitations).
+The plan of a short beat does its arithmetic a cycle ahead, because adding
+the offsets, clipping and summing the counts in one cycle does not fit
+1.875 ns at the slow corner. Whenever the
+sequencer steps, the plan computes the three codewords' positions from the
+base of the next beat, clips each systematic run and alignment word to the
+beat, and registers the clipped bounds, their lengths and the compare
+results. In the cycle of the beat it only selects among registered values
+and adds the three payload counts. The positions use the code lengths
+registered from the header a cycle earlier, and an assertion in
+``czf_tx_short_plan`` checks them against the base. The header must
+therefore be stable for two cycles before ``hold`` falls. The switch changes
+it at the first entry of the schedule broadcast and keeps ``hold`` asserted
+to the end of the broadcast. The framer meets 533 MHz at full size with
+a worst slack of 160.3 ps before placement, on a path from the input
+``ctrl.tx_enable`` through the stop decision into the registered sequencer
+state, and 432.5 ps between flops (``make synth``, run
+``full/czf_tx_framer``).
 
 Interfaces
 ----------
@@ -432,13 +445,6 @@ Known limitations
   ``nb`` = 20 in the layout build (``make test-top-layout``, case
   ``rate_tx_z17``). None of the profiles of ``make test-tx`` missed line
   rate.
-* The framer misses 533 MHz at full size since the short path was added. Its
-  worst slack before placement is -178 ps (``make synth``, run
-  ``czf_tx_framer``, 509 ps before the short path), on the plan of a short
-  beat from the codeword start to the payload count of the piece. Keeping the
-  three codewords' positions in registers, instead of adding the offsets to
-  the start in the plan, would take one adder off that path. This has not
-  been done.
 * The short encoder meets 533 MHz at full size with a worst slack of 680 ps
   before placement, in 172,844 cells and 14,981 um2 (``make synth
   SYN_RUNS_FULL=czf_tx_short_encoder SYN_F_czf_tx_short_encoder="rtl/common.f

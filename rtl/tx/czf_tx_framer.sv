@@ -143,6 +143,8 @@ module czf_tx_framer
       .hold(hold),
       .k_len(k_len),
       .n_len(n_len),
+      .step(seq_step && !cancel),
+      .step_base(base_d),
       .base(base_q),
       .cw(cw_q),
       .start(start_q),

@@ -17,6 +17,8 @@ module czf_tx_short_plan
     input logic [SPAN_W-1:0] k_len,
     input logic [SPAN_W-1:0] n_len,
 
+    input logic                  step,
+    input logic [    SPAN_W-1:0] step_base,
     input logic [    SPAN_W-1:0] base,
     input logic [CW_INDEX_W-1:0] cw,
     input logic [     POS_W-1:0] start,
@@ -36,29 +38,83 @@ module czf_tx_short_plan
   typedef logic [SPAN_W-1:0] span_t;
   typedef logic [POS_W-1:0] pos_t;
 
-  // Keep the offsets of the three codewords' starts, systematic ends, parity
-  // ends and alignment word ends from the first one's start
-  span_t short_start_off[SHORT_CWS];
-  span_t short_sys_off[SHORT_CWS];
-  span_t short_par_off[SHORT_CWS];
-  span_t short_aw_off[SHORT_CWS];
+  // Codeword positions and their cuts against the beat, one entry per codeword
+  typedef struct packed {
+    span_t cw_start;
+    span_t sys_end;
+    span_t par_end;
+    logic start_in_beat;
+    logic sys_ends_in_beat;
+    logic par_ends_in_beat;
+    logic run_empty;
+    logic aw_after_lo;
+    logic aw_before_hi;
+    pos_t run_lo;
+    pos_t run_hi;
+    pos_t run_len;
+    pos_t aw_end;
+    pos_t aw_len;
+    pos_t pay_len;
+    logic [AW_LEN_W-1:0] aw_base;
+  } cw_place_t;
+
+  function automatic cw_place_t place(input span_t cw_start, input span_t sys_end, input span_t par_end,
+                                      input span_t aw_end);
+    cw_place_t result;
+    span_t run_lo;
+    span_t run_hi;
+
+    result = '0;
+    result.cw_start = cw_start;
+    result.sys_end = sys_end;
+    result.par_end = par_end;
+    result.start_in_beat = $signed(cw_start) < $signed(span_t'(LINE_W));
+    result.sys_ends_in_beat = $signed(sys_end) > 0 && $signed(sys_end) <= $signed(span_t'(LINE_W));
+    result.par_ends_in_beat = par_end <= span_t'(LINE_W);
+
+    // Clip the systematic run to the beat
+    run_lo = ($signed(cw_start) > 0) ? cw_start : '0;
+    run_hi = ($signed(sys_end) < $signed(span_t'(LINE_W))) ? sys_end : span_t'(LINE_W);
+    result.run_empty = $signed(run_hi) <= $signed(run_lo);
+    result.run_lo = pos_t'(run_lo);
+    result.run_hi = pos_t'(run_hi);
+    result.run_len = pos_t'(run_hi - run_lo);
+
+    // Clip the alignment word to the run
+    result.aw_after_lo = $signed(aw_end) > $signed(run_lo);
+    result.aw_before_hi = $signed(aw_end) < $signed(run_hi);
+    result.aw_end = pos_t'(aw_end);
+    result.aw_len = pos_t'(aw_end - run_lo);
+    result.pay_len = pos_t'(run_hi - aw_end);
+    result.aw_base = AW_LEN_W'(run_lo - cw_start);
+    return result;
+  endfunction
+
+  // Place the three codewords of the next beat from its base. The cuts are
+  // registered here, a cycle ahead, because the payload count behind them
+  // feeds the piece handshake in the same cycle.
+  cw_place_t place_d[SHORT_CWS];
+  cw_place_t place_q[SHORT_CWS];
+
+  always_comb begin
+    for (int i = 0; i < SHORT_CWS; i++) begin
+      place_d[i] = place(
+          step_base + span_t'(i) * n_len,
+          step_base + span_t'(i) * n_len + k_len,
+          step_base + span_t'(i + 1) * n_len,
+          step_base + span_t'(i) * n_len + span_t'(ctrl.aw_len)
+      );
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       short_cw <= 1'b0;
-      for (int i = 0; i < SHORT_CWS; i++) begin
-        short_start_off[i] <= '0;
-        short_sys_off[i] <= '0;
-        short_par_off[i] <= '0;
-        short_aw_off[i] <= '0;
-      end
+      for (int i = 0; i < SHORT_CWS; i++) place_q[i] <= '0;
     end else begin
       short_cw <= (n_len <= span_t'(LINE_W));
-      for (int i = 0; i < SHORT_CWS; i++) begin
-        short_start_off[i] <= span_t'(i) * n_len;
-        short_sys_off[i] <= span_t'(i) * n_len + k_len;
-        short_par_off[i] <= span_t'(i + 1) * n_len;
-        short_aw_off[i] <= span_t'(i) * n_len + span_t'(ctrl.aw_len);
+      if (step) begin
+        for (int i = 0; i < SHORT_CWS; i++) place_q[i] <= place_d[i];
       end
     end
   end
@@ -70,43 +126,32 @@ module czf_tx_short_plan
   logic [1:0] retired_count;
 
   always_comb begin
-    span_t cw_start[SHORT_CWS];
-    span_t sys_end[SHORT_CWS];
-    span_t par_end[SHORT_CWS];
-    span_t aw_end[SHORT_CWS];
-    span_t run_lo[SHORT_CWS];
-    span_t run_hi[SHORT_CWS];
-    span_t pay_lo[SHORT_CWS];
-    span_t count[SHORT_CWS];
+    pos_t run_hi[SHORT_CWS];
+    pos_t pay_lo[SHORT_CWS];
+    pos_t count[SHORT_CWS];
     logic [CW_INDEX_W-1:0] index[SHORT_CWS];
     logic included[SHORT_CWS];
+    logic run_open[SHORT_CWS];
     logic ends_here[SHORT_CWS];
     int unsigned slot_index;
 
-    // Place the three codewords
     go_on = ctrl.tx_enable && !hold;
-    for (int i = 0; i < SHORT_CWS; i++) begin
-      cw_start[i] = base + short_start_off[i];
-      sys_end[i] = base + short_sys_off[i];
-      par_end[i] = base + short_par_off[i];
-      aw_end[i] = base + short_aw_off[i];
-      index[i] = cw + CW_INDEX_W'(i);
-    end
+    for (int i = 0; i < SHORT_CWS; i++) index[i] = cw + CW_INDEX_W'(i);
 
     // Stop after codeword 7 when its parity ends in this beat
     stop = 1'b0;
     stop_index = '0;
     for (int i = SHORT_CWS - 2; i >= 0; i--) begin
-      if (index[i] == CW_INDEX_W'(CW_LAST) && par_end[i] <= span_t'(LINE_W) && !go_on) begin
+      if (index[i] == CW_INDEX_W'(CW_LAST) && place_q[i].par_ends_in_beat && !go_on) begin
         stop = 1'b1;
         stop_index = 2'(i);
       end
     end
-    hi = stop ? par_end[stop_index] : span_t'(LINE_W);
+    hi = stop ? place_q[stop_index].par_end : span_t'(LINE_W);
 
     retired_count = '0;
     for (int i = 0; i < SHORT_CWS - 1; i++) begin
-      if (par_end[i] <= span_t'(LINE_W)) retired_count = 2'(i + 1);
+      if (place_q[i].par_ends_in_beat) retired_count = 2'(i + 1);
     end
 
     // Cut the systematic runs, the alignment word and the payload
@@ -117,50 +162,49 @@ module czf_tx_short_plan
     plan.hi = pos_t'(hi);
     slot_index = 0;
     for (int i = 0; i < SHORT_CWS; i++) begin
-      included[i] = (i == 0 || $signed(cw_start[i]) < $signed(span_t'(LINE_W))) &&
-          !(stop && 2'(i) > stop_index);
-      run_lo[i] = ($signed(cw_start[i]) > 0) ? cw_start[i] : '0;
-      run_hi[i] = ($signed(sys_end[i]) < $signed(span_t'(LINE_W))) ? sys_end[i] : span_t'(LINE_W);
-      if (!included[i] || $signed(run_hi[i]) <= $signed(run_lo[i])) run_hi[i] = run_lo[i];
-      pay_lo[i] = run_lo[i];
+      included[i] = (i == 0 || place_q[i].start_in_beat) && !(stop && 2'(i) > stop_index);
+      run_open[i] = included[i] && !place_q[i].run_empty;
+      run_hi[i] = run_open[i] ? place_q[i].run_hi : place_q[i].run_lo;
+      pay_lo[i] = place_q[i].run_lo;
+      count[i] = run_open[i] ? place_q[i].run_len : '0;
       if (index[i] == '0) begin
-        if ($signed(aw_end[i]) > $signed(run_lo[i])) begin
-          pay_lo[i] = ($signed(aw_end[i]) < $signed(run_hi[i])) ? aw_end[i] : run_hi[i];
+        if (place_q[i].aw_after_lo) begin
+          pay_lo[i] = (run_open[i] && place_q[i].aw_before_hi) ? place_q[i].aw_end : run_hi[i];
+          count[i] = (run_open[i] && place_q[i].aw_before_hi) ? place_q[i].pay_len : '0;
+          plan.aw_cnt = AW_LEN_W'(run_open[i] ? (place_q[i].aw_before_hi ? place_q[i].aw_len :
+                                                  place_q[i].run_len) : '0);
         end
-        plan.aw_lo   = pos_t'(run_lo[i]);
-        plan.aw_cnt  = AW_LEN_W'(pay_lo[i] - run_lo[i]);
-        plan.aw_base = AW_LEN_W'(run_lo[i] - cw_start[i]);
-        if (included[i] && $signed(cw_start[i]) >= $signed(span_t'({1'b0, start}))) begin
+        plan.aw_lo   = place_q[i].run_lo;
+        plan.aw_base = place_q[i].aw_base;
+        if (included[i] && $signed(place_q[i].cw_start) >= $signed(span_t'({1'b0, start}))) begin
           plan.sf_start = 1'b1;
-          plan.sf_offset = pos_t'(cw_start[i]);
+          plan.sf_offset = pos_t'(place_q[i].cw_start);
           plan.sf_cut = 1'b1;
           plan.cut_index = 2'(i);
-          plan.cut_lo = pos_t'(cw_start[i]);
+          plan.cut_lo = pos_t'(place_q[i].cw_start);
         end
       end
-      count[i] = run_hi[i] - pay_lo[i];
 
       // List the codewords whose systematic run ends here
-      ends_here[i] = included[i] && $signed(sys_end[i]) > 0 &&
-          $signed(sys_end[i]) <= $signed(span_t'(LINE_W));
+      ends_here[i] = included[i] && place_q[i].sys_ends_in_beat;
       if (ends_here[i] && slot_index < SHORT_ENDS) begin
         plan.end_valid[slot_index] = 1'b1;
-        plan.end_start[slot_index] = SHORT_START_W'(cw_start[i]);
-        plan.end_pos[slot_index]   = pos_t'(sys_end[i]);
+        plan.end_start[slot_index] = SHORT_START_W'(place_q[i].cw_start);
+        plan.end_pos[slot_index]   = pos_t'(place_q[i].sys_end);
         plan.end_index[slot_index] = 2'(i);
         slot_index++;
       end
     end
 
-    plan.pay_lo = pos_t'(pay_lo[0]);
-    plan.sys_hi = pos_t'(run_hi[0]);
-    plan.run2_pay_lo = pos_t'(pay_lo[1]);
-    plan.run2_hi = pos_t'(run_hi[1]);
-    plan.run2_cum = pos_t'(count[0]);
-    plan.run3_pay_lo = pos_t'(pay_lo[2]);
-    plan.run3_hi = pos_t'(run_hi[2]);
-    plan.run3_cum = pos_t'(count[0] + count[1]);
-    plan.pay_cnt = pos_t'(count[0] + count[1] + count[2]);
+    plan.pay_lo = pay_lo[0];
+    plan.sys_hi = run_hi[0];
+    plan.run2_pay_lo = pay_lo[1];
+    plan.run2_hi = run_hi[1];
+    plan.run2_cum = count[0];
+    plan.run3_pay_lo = pay_lo[2];
+    plan.run3_hi = run_hi[2];
+    plan.run3_cum = count[0] + count[1];
+    plan.pay_cnt = count[0] + count[1] + count[2];
     plan.pay_first = plan.sf_cut ?
         ((plan.cut_index == 2'd0) ? '0 :
          (plan.cut_index == 2'd1) ? plan.run2_cum : plan.run3_cum) :
@@ -171,10 +215,22 @@ module czf_tx_short_plan
 
   // Step to the oldest codeword left open
   assign retired   = CW_INDEX_W'(retired_count);
-  assign next_base = base + short_start_off[retired_count] - span_t'(LINE_W);
+  assign next_base = place_q[retired_count].cw_start - span_t'(LINE_W);
 
   // Settings used by the receive side and the long plan only
   logic unused_fields;
-  assign unused_fields = ^{ctrl.rx_enable, ctrl.aw_word, ctrl.tolerance, ctrl.presync, ctrl.loss};
+  assign unused_fields = ^{ctrl.rx_enable, ctrl.aw_word, ctrl.tolerance, ctrl.presync, ctrl.loss,
+                           base};
+
+`ifndef SYNTHESIS
+  // Registered positions follow the base whenever the plan is used
+  for (genvar i = 0; i < SHORT_CWS; i++) begin : g_place_check
+    assert property (@(posedge clk) disable iff (!rst_n) short_cw |->
+        place_q[i].cw_start == base + span_t'(i) * $past(n_len) &&
+        place_q[i].sys_end == base + span_t'(i) * $past(n_len) + $past(k_len) &&
+        place_q[i].par_end == base + span_t'(i + 1) * $past(n_len))
+    else $error("czf_tx_short_plan: codeword %0d placed away from the base", i);
+  end
+`endif
 
 endmodule
