@@ -11,10 +11,11 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 # core is timed by its parts at full size and whole at the layout size with its RAMs as
 # macros. Its flop arrays are counted from the RAM wrapper alone, once per shape. The
 # receive framer takes more than two hours whole, so it is also timed without its hunt
-# correlators (czf_rx_framer_shell), which have their own run.
+# correlators (czf_rx_framer_shell), which have their own run. The full-size dispatcher is
+# timed the same way without its lane funnels, with one funnel in a run of its own.
 SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_core_check \
   czf_hunt czf_encoder czf_tx_short_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_rx_framer_shell \
-  czf_dispatch czf_output czf_regs czf_profile_macro
+  czf_dispatch czf_dispatch_shell czf_dispatch_funnel czf_output czf_regs czf_profile_macro
 SYN_RUNS_LAYOUT ?= czf_core_macro $(SYN_RAMS_LAYOUT) $(addsuffix _macro,$(SYN_RAMS_LAYOUT)) \
   czf_tx czf_rx_framer czf_rx_framer_shell czf_dispatch czf_output czf_regs czf_profile
 
@@ -64,6 +65,12 @@ SYN_TOP_czf_rx_framer_shell = czf_rx_framer
 SYN_F_czf_rx_framer_shell = $(SYN_F_RX)
 SYN_BLACKBOX_czf_rx_framer_shell = czf_hunt
 SYN_F_czf_dispatch = $(SYN_F_RX)
+SYN_TOP_czf_dispatch_shell = czf_dispatch
+SYN_F_czf_dispatch_shell = $(SYN_F_RX)
+SYN_BLACKBOX_czf_dispatch_shell = czf_rx_funnel
+SYN_TOP_czf_dispatch_funnel = czf_rx_funnel
+SYN_F_czf_dispatch_funnel = $(SYN_F_RX)
+SYN_PARAMS_czf_dispatch_funnel = IN_N=512 OUT_N=256 ELEM_W=5 SHIFT_W=9
 SYN_F_czf_output = $(SYN_F_OUT)
 SYN_F_czf_regs = $(SYN_F_REGS)
 SYN_F_czf_profile = $(SYN_F_REGS)
