@@ -321,10 +321,14 @@ Limits
   configuration (``Z_MAX`` 64, two cores) is linted but not simulated.
 * A hold in hunt is checked for the absence of a lock while held, not against
   the model, because the model hunts through the hold.
-* The ready chain from the delivery stage back through the seven stages to
-  ``s_axis_llr_tready``, and its fanout to the stage enables, is the longest
-  control path of the framer, estimated at about 25 gate levels from the
-  logic. Neither unit has been synthesized or timed yet.
+* Both units meet 1.875 ns at the slow corner before placement, timed by
+  parts (see Synthesis and timing, Cut parts). The framer without its hunt
+  correlators has 767.8 ps of slack at full size, on the path to the hunt
+  stage enable, and a path across the cut keeps an estimated 169.2 ps. The
+  dispatcher has 264.0 ps of slack whole at the layout size and 188.2 ps at
+  full size without its lane funnels, both from the input ``beat`` into a
+  control flop (``make synth``). The whole framer has not been timed on this
+  RTL.
 * The change to full line rate moved logic as follows. The framer lost its
   512-to-256 realigning funnel. It gained two 383-bit pin mask registers,
   loaded through an 8-level shifter from ``expected_offset``, and one 2:1

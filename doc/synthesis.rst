@@ -62,6 +62,15 @@ enable pins in flops, as at a macro's inputs. It is used where the arrays
 would be macros in any real build (the full-size datapath) and where the
 flop arrays would not fit the machine.
 
+A run can cut a part out of its unit and time it in a run of its own
+(``SYN_BLACKBOX_<run>`` in ``syn/syn.mk``). Yosys reads the part as a black
+box and turns its pins into ports of the unit with the same port delays as
+every other port. ``cut.txt`` in the run folder gives the latest arrival at
+the part's inputs and the worst path from its outputs. The receive framer is
+timed this way (``czf_rx_framer_shell`` without ``czf_hunt``), because the
+whole unit took 7,668 s of Yosys at the layout size, and so is the full-size
+dispatcher (``czf_dispatch_shell`` without its lane funnels).
+
 The 400 ps port delays leave 1075 ps for a path from an input to an output.
 On a core part most ports face a flop on the other side, so that budget is
 pessimistic there. The table therefore gives the worst path between flops
@@ -107,9 +116,22 @@ Runs
      - Full size
      - None
      - Encoder with its rotators
+   * - ``full/czf_rx_framer_shell``, ``layout/czf_rx_framer_shell``
+     - Full size, layout size
+     - Flops
+     - Receive framer with ``czf_hunt`` cut out
+   * - ``full/czf_dispatch_shell``, ``full/czf_dispatch_funnel``
+     - Full size
+     - Flops
+     - Dispatcher with its eight lane funnels cut out, and one lane funnel
+       (``czf_rx_funnel`` from 512 to 256 LLRs)
+   * - ``full/czf_profile_macro``
+     - Full size
+     - Stand-in
+     - Profile table with its four profile arrays behind the stand-in
    * - ``full/czf_tx_framer``, ``full/czf_tx_gearbox``,
        ``full/czf_rx_framer``, ``full/czf_dispatch``, ``full/czf_output``,
-       ``full/czf_regs``, ``full/czf_profile``
+       ``full/czf_regs``
      - Full size
      - Flops
      - The other units
@@ -140,9 +162,12 @@ Results
 -------
 
 Cells, flops and area are Yosys's figures after mapping and before buffering,
-and slacks are taken after buffering. The RAM wrapper runs are in the table of
-layout cell counts. A run missing from both tables was not made (see the last
-section).
+and slacks are taken after buffering. The RTL column says which sources each
+netlist came from. "Final" marks a run made on the RTL of this release.
+"Unchanged" marks an earlier run whose sources have not changed since, and
+"Older" marks a netlist whose sources have changed since its run, with the
+change. The RAM wrapper runs are in the table of layout cell counts. A run
+missing from the table was not made (see the last section).
 
 .. list-table::
    :header-rows: 1
@@ -153,158 +178,206 @@ section).
      - Area (um2)
      - Worst slack (ps)
      - Flop to flop (ps)
+     - RTL
    * - ``full/czf_qsn``
      - 117,024
      - 0
      - 8,910
      - 90.0
      - no flops
+     - Unchanged
    * - ``full/czf_cnu``
      - 228,874
      - 22,018
      - 24,143
      - 104.0
      - 467.4
+     - Unchanged
    * - ``full/czf_core_ctrl``
-     - 29,363
-     - 1,872
-     - 2,856
-     - -5.9
-     - 585.7
+     - 29,642
+     - not recorded
+     - not recorded
+     - 109.4
+     - not recorded
+     - Unchanged
    * - ``full/czf_core_dp_lanes2``
      - 579,161
      - 49,677
      - 58,993
      - 353.7
      - 665.8
-   * - ``full/czf_core_unload``
-     - 162,917
-     - 8,723
-     - 14,783
-     - 263.1
-     - 491.0
+     - Older, before the final check removed the sweep flag from
+       ``czf_core_dp``
+   * - ``full/czf_core_unload`` (contains the final check)
+     - 306,761
+     - not recorded
+     - not recorded
+     - 220.3
+     - not recorded
+     - Unchanged
+   * - ``full/czf_core_check``
+     - 148,607
+     - not recorded
+     - not recorded
+     - 622.5
+     - not recorded
+     - Unchanged apart from assertions
    * - ``full/czf_hunt``
      - 278,282
      - 8,474
      - 28,712
      - 476.4
      - 1,098.3
+     - Unchanged apart from ``czf_pkg``, whose only change since is a field
+       of ``czf_cw_result_t``, which ``czf_hunt`` does not use
    * - ``full/czf_encoder``
      - 1,335,758
      - 48,850
      - 125,234
      - 559.0
      - 771.1
+     - Older, before the short codeword path
+   * - ``full/czf_tx_short_encoder``
+     - 172,844
+     - not recorded
+     - 14,981
+     - 679.9
+     - not recorded
+     - Unchanged
    * - ``full/czf_tx_framer``
-     - 32,131
-     - 2,048
-     - 3,014
-     - 509.3
-     - 747.6
+     - 45,660
+     - 2,491
+     - 4,208
+     - 160.3
+     - 432.5
+     - Final
    * - ``full/czf_tx_gearbox``
-     - 137,465
-     - 3,746
-     - 11,425
-     - 456.4
-     - 456.4
+     - 145,564
+     - 4,447
+     - 12,229
+     - 419.6
+     - 419.6
+     - Final
+   * - ``full/czf_rx_framer_shell`` (without ``czf_hunt``)
+     - 65,423
+     - 13,163
+     - 8,257
+     - 767.8
+     - 970.5
+     - Final
+   * - ``full/czf_dispatch_shell`` (without the lane funnels)
+     - 60,330
+     - 13,344
+     - 7,737
+     - 188.2
+     - 434.8
+     - Final
+   * - ``full/czf_dispatch_funnel`` (one lane funnel, 512 to 256 LLRs)
+     - 37,323
+     - 0
+     - 2,930
+     - 494.6
+     - no flops
+     - Final
    * - ``full/czf_output``
-     - 86,878
-     - 4,110
-     - 7,710
-     - 570.4
-     - 727.5
+     - 97,862
+     - 4,117
+     - 8,474
+     - 627.3
+     - 737.8
+     - Final
    * - ``full/czf_regs``
-     - 9,096
+     - 9,180
      - 1,750
-     - 1,192
-     - 494.8
-     - 915.2
+     - 1,196
+     - 549.8
+     - 961.8
+     - Final
+   * - ``full/czf_profile_macro``
+     - 16,223
+     - 2,032
+     - 1,810
+     - 439.6
+     - 712.3
+     - Final
    * - ``layout/czf_core_macro``
      - 509,463
      - 48,353
      - 52,819
      - 9.9
      - 375.6
+     - Older, before the final check
    * - ``layout/czf_rx_framer``
      - 379,374
      - 20,644
      - 39,755
      - 794.2
      - 794.2
+     - Older, before the changes to ``czf_rx_align`` and to ``rx_idle``
+   * - ``layout/czf_rx_framer_shell`` (without ``czf_hunt``)
+     - 65,507
+     - 13,153
+     - 8,240
+     - 778.2
+     - 962.3
+     - Final
    * - ``layout/czf_dispatch``
-     - 146,593
-     - 5,557
-     - 12,778
-     - 763.2
-     - 949.2
+     - 245,748
+     - 5,608
+     - 20,248
+     - 264.0
+     - 527.6
+     - Final
    * - ``layout/czf_output``
-     - 41,036
-     - 3,860
-     - 4,164
-     - 707.1
-     - 878.2
-   * - ``layout/czf_profile``
-     - 173,351
-     - 32,622
-     - 21,787
-     - 427.6
-     - 697.8
-   * - ``layout/czf_regs``
-     - 9,149
-     - 1,746
-     - 1,195
-     - 472.8
-     - 946.6
-
-The netlist of ``full/czf_core_dp_lanes2`` comes from the first version of
-``syn/synth.tcl``, which ran the whole Yosys ``synth`` including its generic
-``abc`` before the mapped ``abc``. Its timing comes from the current buffering
-and timing steps. The netlist of ``full/czf_encoder`` was synthesized from the
-version of ``czf_encoder.sv`` before its last change, so its figures must be
-measured again. The hunt correlators and the encoder with its rotators fit the
-cycle with more than 450 ps to spare.
-
-Runs after the last changes
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The final check, the short transmit path and the layout start-up changed the
-RTL of several units after the table above was made. These runs were made on
-the changed RTL. Every other row of the table above predates the changes of its
-unit (the encoder, gearbox and hunt, the output unit, the receive framer and
-dispatcher, and the whole core at the layout size) and must be run again.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Cells
-     - Worst slack (ps)
-   * - ``full/czf_core_ctrl``
-     - 29,642
-     - 109.4
-   * - ``full/czf_core_unload`` (contains the final check)
-     - 306,761
-     - 220.3
-   * - ``full/czf_core_check``
-     - 148,607
-     - 622.5
-   * - ``full/czf_tx_short_encoder``
-     - 172,844
-     - 679.9
-   * - ``full/czf_tx_framer``
-     - 45,397
-     - -177.6
+     - 40,864
+     - 3,867
+     - 4,151
+     - 703.7
+     - 880.7
+     - Final
    * - ``layout/czf_profile``
      - 172,072
+     - not recorded
+     - not recorded
      - 374.4
+     - not recorded
+     - Unchanged
    * - ``layout/czf_regs``
      - 9,226
+     - not recorded
+     - not recorded
      - 513.3
+     - not recorded
+     - Unchanged
 
-The transmit framer misses by 177.6 ps on a path from the codeword start
-through the short plan to the payload count. The core control path of the
-earlier table (``z`` to ``issue_rotation``, -5.9 ps) now has 109.4 ps of
-slack.
+Every run on the final RTL meets 1.875 ns at the slow corner. The transmit
+framer had missed by 177.6 ps before its short plan was moved a cycle ahead
+(see Failing paths and changes). The core control path of an earlier run
+(``z`` to ``issue_rotation``, -5.9 ps) has 109.4 ps of slack in the row above.
+
+Cut parts
+~~~~~~~~~
+
+``czf_hunt`` depends only on ``LINE_W`` and ``AW_MAX``, which are the same in
+both configurations, so ``full/czf_hunt`` stands for both sizes. Its outputs
+come straight from flops. The latest arrival at its inputs in the framer shell
+is the stage enable ``advance`` at 707.2 ps at full size and 696.8 ps at the
+layout size, up to 307.2 ps later than the 400 ps the hunt run assumes.
+Every path of ``full/czf_hunt`` from an input has at least 476.4 ps of slack,
+so a path through the cut keeps about 169.2 ps or more. This is an estimate,
+because the buffer tree of ``advance`` in the whole unit differs from the
+trees of the two runs.
+
+The dispatcher cuts out its eight lane funnels, which are pure multiplexer
+trees. Their inputs (the two-beat window and the lane offsets) come from
+flops and arrive at 100.0 ps in ``full/czf_dispatch_shell``. One funnel
+takes at most 580.4 ps from port to port, because its run leaves 494.6 ps of
+the 1075 ps port budget. The funnel outputs reach the input buffer write
+registers 33.1 ps after they arrive, so the path through a funnel keeps about
+1,133 ps. ``layout/czf_dispatch`` times the whole dispatcher with its funnels
+at the layout size, and its worst path (264.0 ps) runs from the input
+``beat`` into a control flop, as does the worst path of the full-size
+shell (188.2 ps).
 
 Decoder core stages
 ~~~~~~~~~~~~~~~~~~~
@@ -372,6 +445,27 @@ a register that changes only while the core is idle, and every header path of
 ``layout/czf_core_macro`` passes. The RTL is left as it is, and the path should
 be checked again after placement.
 
+Transmit short plan
+~~~~~~~~~~~~~~~~~~~
+
+``full/czf_tx_framer`` missed by 177.6 ps after the short codeword plan was
+added. The path ran from the sequencer state through ``czf_tx_short_plan`` to
+``pay_cnt`` of the planned piece and arrived at 2,024 ps. It held the start
+plus each codeword's offset, the clip of each systematic run to the beat, the
+clip of the alignment word, the three payload counts and their sum. The same
+logic in 12-bit arithmetic gave -190 ps.
+
+The plan now registers each codeword's positions, its clipped bounds, their
+lengths and the compares against the beat whenever the sequencer steps,
+computed from the base of the next beat. In the beat's own cycle only
+selections and the sum of three 9-bit counts remain. The worst path has
+160.3 ps of slack (from ``ctrl.tx_enable`` through the stop decision into the
+sequencer state) and the worst path between flops 432.5 ps. The pieces and
+their cycles are meant to be unchanged. An assertion checks the registered
+positions against the base. ``make test-tx`` passes in both builds (25 and
+39 cases, every line-rate case at 100 %), and ``make test-top-layout`` (9
+cases) and ``make test-top`` (36 cases) pass.
+
 No other run has a negative slack.
 
 Layout cell counts
@@ -435,9 +529,11 @@ layout build, but the logic alone is still far past the 40,000 cells that a
 layout unit may have. The core must be laid out as slices.
 
 The other units measured at the layout size are ``czf_rx_framer`` (379,374
-cells), ``czf_dispatch`` (146,593 cells), ``czf_profile`` (173,351 cells and 32,622 flops, of which 30,720 hold
-its four profile tables of 512 x 15 bits), ``czf_output`` (41,036 cells) and
-``czf_regs`` (9,149 cells). Only ``czf_regs`` is below 40,000 cells. The
+cells on older RTL, 65,507 without ``czf_hunt`` on the final RTL),
+``czf_dispatch`` (245,748 cells), ``czf_profile`` (172,072 cells, with its
+four profile tables of 512 x 15 bits in 30,720 flops),
+``czf_output`` (40,864 cells) and ``czf_regs`` (9,226 cells). Only
+``czf_regs`` is below 40,000 cells. The
 profile tables are above 1 kbit, and with them in 16 register-file macros
 ``czf_profile`` comes to 18,553 cells in the synthesis step of
 ``make pnr-czf_profile`` (see Layout, Units).
@@ -451,13 +547,23 @@ Not run or not checked
 ----------------------
 
 * The full-size ``czf_core`` and ``czf_top``, for the reason given above.
-* Runs not made: the full-size ``czf_rx_framer``, ``czf_dispatch`` and
-  ``czf_profile``, and the layout-size ``czf_tx``. Their slacks and cell
-  counts are unknown. ``make synth`` runs them. The layout-size
-  ``czf_rx_framer`` took 7,668 s of Yosys on the shared machine, and the
-  full-size one can be expected to take as long, because the two
-  configurations differ there only in the widths that depend on ``Z_MAX``.
-* The full-size ``czf_encoder`` netlist is stale, as described above.
+* The full-size ``czf_encoder`` on the final RTL. A new run was stopped after
+  21 minutes, because it had had 8 minutes 52 s of processor time on the
+  loaded shared machine and was still in the ``read_slang`` front end, while
+  the earlier run took 6,508 s. Its row comes from the RTL before the short
+  codeword path.
+* ``layout/czf_core_macro`` on the final RTL. It has more than 200,000
+  cells, so it runs under the shared lock of large jobs, and other jobs held
+  the lock until too late for the run to finish. Its row comes from the RTL
+  before the final check.
+* The whole ``czf_rx_framer`` at either size on the final RTL, because the
+  layout-size run took 7,668 s. The framer is timed by its parts instead
+  (see Cut parts). The layout row comes from the RTL before the changes to
+  ``czf_rx_align`` and to ``rx_idle``.
+* The whole ``czf_dispatch`` at full size, which would hold eight funnels of
+  37,323 cells beside the rest. It is timed by its parts (see Cut parts).
+* ``full/czf_core_dp_lanes2`` was not repeated after the removal of the sweep
+  flag, and ``layout/czf_tx`` has not been run.
 * Hold timing, wire delay, clock skew and the recovery of the asynchronous
   resets. The layouts check these for the units they cover (see Layout,
   Results).

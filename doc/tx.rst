@@ -446,13 +446,15 @@ Known limitations
   ``rate_tx_z17``). None of the profiles of ``make test-tx`` missed line
   rate.
 * The short encoder meets 533 MHz at full size with a worst slack of 680 ps
-  before placement, in 172,844 cells and 14,981 um2 (``make synth
-  SYN_RUNS_FULL=czf_tx_short_encoder SYN_F_czf_tx_short_encoder="rtl/common.f
-  rtl/tx.f"``, because the default run list does not name it).
-* The gearbox met 533 MHz at full size with a worst slack of 456 ps before
-  placement (``make synth``, run ``czf_tx_gearbox``) before the short
-  placement was added, and has not been timed since.
-* The encoder has not been timed. Its control in E0 is the likely long path.
+  before placement, in 172,844 cells and 14,981 um2 (``make synth``, run
+  ``full/czf_tx_short_encoder``).
+* The gearbox meets 533 MHz at full size with a worst slack of 419.6 ps
+  before placement, in 145,564 cells (``make synth``, run
+  ``full/czf_tx_gearbox``).
+* The encoder has not been timed since the short codeword path was added. A
+  run on this RTL was stopped after 21 minutes, still in the front end,
+  because it could not finish in the time available on the shared machine
+  (the earlier run took 6,508 s). Its control in E0 is the likely long path.
   The E3 input register holds every rotated block (16,384 flops at full
   size), which could be dropped if rotation and accumulation fit in one
   cycle.
