@@ -163,7 +163,8 @@ Results
 
 Cells, flops and area are Yosys's figures after mapping and before buffering,
 and slacks are taken after buffering. The RTL column says which sources each
-netlist came from. "Final" marks a run made on the RTL of this release.
+netlist came from. "Final" marks a run made on the RTL of this release, or
+on RTL that differs from it only in comments, formatting and assertions.
 "Unchanged" marks an earlier run whose sources have not changed since, and
 "Older" marks a netlist whose sources have changed since its run, with the
 change. The RAM wrapper runs are in the table of layout cell counts. A run
