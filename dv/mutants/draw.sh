@@ -65,10 +65,15 @@ test_for() {
 
 draw() {
   local taken=0
+
+  # Only the first characters of the seed name steer the shuffle, so a new name must differ early
   while IFS=$'\t' read -r file line; do
     [ "$taken" -ge "$count_each" ] && break
     old=$(sed -n "${line}p" "$file")
     new=$(pick_operator "$old") || continue
+    if OLD="$old" FILE="$file" awk -F '\t' '$2 == ENVIRON["FILE"] && $4 == ENVIRON["OLD"] { found = 1 } END { exit !found }' "$table"; then
+      echo "draw: warning: m$(printf %02d "$next") repeats a line the table holds, draw again with the next seed name" >&2
+    fi
     printf 'm%02d\t%s\t%s\t%s\t%s\t%s\n' "$next" "$file" "$line" "$old" "$new" "$(test_for "$file")" >> "$table"
     echo "draw: m$(printf %02d "$next") ($2) $file:$line"
     next=$((next + 1))
