@@ -69,6 +69,7 @@ test: code-check test-model test-core test-tx test-framer test-out test-stats te
 clean:
 	rm -rf $(BUILD)
 
-# The CI entry point, with the mutants after the unit tests they rely on
-ci: lint elab test
+# The CI entry point. The equivalence proofs run beside the tests, and the mutants run after
+# the tests they rely on have passed.
+ci: lint elab test mutants-prove
 	$(MAKE) --no-print-directory --output-sync=none mutants-ci

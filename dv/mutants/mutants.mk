@@ -1,6 +1,6 @@
 # Mutants: deliberate one-line faults applied to copies of the RTL
 
-.PHONY: mutants mutants-ci
+.PHONY: mutants mutants-ci mutants-prove
 mutants:
 	bash dv/mutants/run.sh
 
@@ -13,3 +13,6 @@ mutants-ci:
 	MUTANT_BASELINE=0 MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) \
 	  bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
 
+# Prove the surviving rows equivalent to the original with eqy
+mutants-prove:
+	bash dv/mutants/prove.sh
