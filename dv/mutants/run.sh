@@ -28,11 +28,12 @@ target_for() {
   esac
 }
 
-# Test binary of each target, so that a build error is told apart from a failing test
+# First test binary each target builds, so that a build error is told apart from a failing test.
+# The transmit target builds and runs the layout configuration first and stops there on a failure.
 binary_for() {
   case "$1" in
     test-core) echo build/core_tb/Vcore_tb ;;
-    test-tx) echo build/tx/full/Vtx_tb ;;
+    test-tx) echo build/tx/layout/Vtx_tb ;;
     test-framer) echo build/framer_tb/Vframer_tb ;;
     test-top-layout) echo build/top_tb/layout/Vtop ;;
     test-top) echo build/top_tb/full/Vtop ;;
