@@ -149,6 +149,52 @@ Result case_rate(int z, int mb, int nb, const std::string& suffix = "") {
   return rate_case(g_suite + "_line_rate_" + tag, "seed_tx_rate_" + tag, txtb::make_profile(shape, rng));
 }
 
+// Line busy every cycle from the first line beat after an enable, and again
+// after a stop, while payload is offered every cycle and the line is ready
+Result case_start_rate(const std::vector<ProfileShape>& shapes) {
+  Result result;
+  double lowest = 1.0;
+  std::string worst;
+  for (const auto& shape : shapes) {
+    std::string tag = "z" + std::to_string(shape.z) + "_mb" + std::to_string(shape.mb) + "_nb" +
+                      std::to_string(shape.nb);
+    czf::Rng rng(txtb::named_seed("seed_tx_start_rate_profile_" + tag));
+    czf::Profile profile = txtb::make_profile(shape, rng);
+    if (!valid_or_fail(profile, &result)) return result;
+    auto bench = start_bench("seed_tx_start_rate_" + tag, profile,
+                             txtb::framer_settings(std::min(64, profile.k() / 2), rng));
+
+    // Measure from the first line beat, once after the enable and once after a stop
+    for (int start = 0; start < 2 && !bench->failed(); start++) {
+      bench->enable();
+      long wait = 0;
+      while (!bench->dut()->m_axis_txc_tvalid && wait < 2000 && !bench->failed()) {
+        bench->step();
+        wait++;
+      }
+      if (!bench->dut()->m_axis_txc_tvalid) {
+        bench->fail(tag + ": no line beat within 2000 cycles of the enable");
+        break;
+      }
+      double rate = bench->measure_rate(kRateWindow);
+      if (rate < lowest) {
+        lowest = rate;
+        worst = tag + (start == 0 ? " after the enable" : " after a stop");
+      }
+      bench->run_superframes(1, kWatchdog);
+      bench->stop(kWatchdog);
+    }
+    result = finish(*bench, result);
+    if (!result.pass) {
+      result.detail = tag + ": " + result.detail;
+      return result;
+    }
+  }
+  print_target(g_suite + "_line_rate_from_start", lowest);
+  if (lowest < 1.0) result = {false, worst + ": line busy " + std::to_string(100.0 * lowest) + " %"};
+  return result;
+}
+
 Result case_aw_len(int aw_len) {
   std::string tag = "aw" + std::to_string(aw_len);
   czf::Rng rng(txtb::named_seed("seed_tx_profile_" + tag));
@@ -192,6 +238,14 @@ const std::vector<ProfileShape> kEventShapesLayout = {
 const std::vector<ProfileShape> kEventShapesFull = {
     {64, 6, 30, 4, false, false},  {48, 5, 21, 8, false, false}, {17, 16, 64, 4, false, true},
     {100, 5, 24, 6, false, false}, {256, 4, 12, 4, false, false}};
+const std::vector<ProfileShape> kStartShapesLayout = {
+    {17, 16, 64, 8, false, true}, {64, 6, 30, 8, false, false}, {36, 8, 24, 8, false, false},
+    {16, 4, 8, 8, false, false},  {17, 4, 8, 8, false, false},  {24, 4, 8, 8, false, false},
+    {17, 4, 15, 8, false, false}};
+const std::vector<ProfileShape> kStartShapesFull = {
+    {17, 16, 64, 8, false, true},  {64, 6, 30, 8, false, false}, {100, 5, 24, 8, false, false},
+    {256, 4, 12, 8, false, false}, {32, 8, 20, 8, false, false}, {17, 8, 32, 8, false, false},
+    {16, 4, 8, 8, false, false},   {24, 4, 8, 8, false, false},  {17, 4, 15, 8, false, false}};
 
 Result case_sizes(const std::vector<Size>& sizes) {
   Result result;
@@ -693,6 +747,7 @@ int main(int argc, char** argv) {
         {"short_dry_source", case_short_dry_source},
         {"random_short", [] { return case_random_short(32); }},
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
+        {"start_rate", [] { return case_start_rate(kStartShapesFull); }},
     };
   } else {
     cases = {
@@ -721,6 +776,7 @@ int main(int argc, char** argv) {
         {"short_dry_source", case_short_dry_source},
         {"random_short", [] { return case_random_short(32); }},
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
+        {"start_rate", [] { return case_start_rate(kStartShapesLayout); }},
     };
   }
 
