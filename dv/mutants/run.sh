@@ -20,6 +20,11 @@ export CCACHE_NOHASHDIR=1
 export MUTANT_BUILD_JOBS=${MUTANT_BUILD_JOBS:-1}
 export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-3600}
 
+# Verilate the copies with one compile per generated file. A copy then recompiles only the
+# files its fault changed and takes the rest from the cache, and no single compile grows
+# past what one build job can do in reasonable time. The model is the same as in make test.
+export MUTANT_VERILATOR=${MUTANT_VERILATOR:-verilator --output-groups 0}
+
 # Run the top-level suite on the two-core layout build, which builds in minutes
 target_for() {
   case "$1" in
@@ -112,7 +117,7 @@ run_one() {
     return 0
   fi
   FRAMER_TB_STOP_FIRST=1 TOP_TB_STOP_FIRST=1 TX_TB_STOP_FIRST=1 timeout -k 60 "$MUTANT_TIMEOUT" \
-    make -C "$copy" JOBS="$MUTANT_BUILD_JOBS" "$make_target" > "$log" 2>&1 &
+    make -C "$copy" JOBS="$MUTANT_BUILD_JOBS" VERILATOR="$MUTANT_VERILATOR" "$make_target" > "$log" 2>&1 &
 
   # End the build and test too if the runner is stopped, since timeout gives them a process group of their own
   local runner=$!
