@@ -71,6 +71,7 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry point. Coverage runs every suite of make test on coverage builds, so
-# the suites are not built twice, and the mutants follow the tests they rely on.
-ci: lint elab coverage formal
+# the suites are not built twice. The proofs run beside them, and the mutants run after
+# the tests they rely on have passed.
+ci: lint elab coverage formal mutants-prove
 	$(MAKE) --no-print-directory --output-sync=none mutants-ci
