@@ -33,7 +33,7 @@ constexpr int kOff = 0;
 constexpr int kHunt = 1;
 constexpr int kPresync = 2;
 constexpr int kLock = 3;
-constexpr long kWatchdogCycles = 2000000;
+constexpr long kWatchdogCycles = 800000;
 
 uint64_t seed_of(const std::string& name) {
   uint64_t hash = 0xCBF29CE484222325ull;

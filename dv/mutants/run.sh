@@ -175,8 +175,9 @@ for target in $failing; do
   echo "mutants: $target does not pass without a fault, so its mutants are not run"
 done
 
-# Start the transmit rows first, because each takes several times longer than the others
-rows=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print ($6 == "test-tx" ? 0 : 1) "\t" $0 }' | sort -s -k1,1n | cut -f2-)
+# Start the longest rows first: framer rows run long cases up to the watchdog, then the transmit
+# rows with two builds, the top level and the core
+rows=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { rank = ($6 == "test-framer") ? 0 : ($6 == "test-tx") ? 1 : ($6 == "test-top") ? 2 : 3; print rank "\t" $0 }' | sort -s -k1,1n | cut -f2-)
 
 # Run the selected rows in parallel
 printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new target; do
