@@ -35,6 +35,7 @@ all: lint elab test
 -include dv/formal/formal.mk
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
+-include dv/gate/gate.mk
 
 # Lint both shipped configurations with Verilator and slang
 lint:

@@ -4,14 +4,20 @@ yosys -import
 set top $::env(GATE_TOP)
 set out $::env(GATE_OUT)
 set filelist $::env(GATE_FILELIST)
-puts "gate: synthesizing $top from $filelist into $out"
+set blackboxes [list czf_ram_1r1w {*}[expr {[info exists ::env(GATE_BLACKBOX)] ? $::env(GATE_BLACKBOX) : ""}]]
+puts "gate: synthesizing $top from $filelist into $out, black boxes: $blackboxes"
 
 # Read the layout configuration with hierarchy kept and the RAM wrapper as a black box.
 # The wrapper stands for a RAM macro, so its behavioural model is simulated with the netlist.
-read_slang -D CZF_LAYOUT --unroll-limit 1000000 --keep-hierarchy \
-  --blackboxed-module czf_ram_1r1w -f $filelist --top $top
-hierarchy -check -top $top
+set options {}
+foreach module $blackboxes {
+  lappend options --blackboxed-module $module
+}
+read_slang -D CZF_LAYOUT --unroll-limit 1000000 --keep-hierarchy {*}$options -f $filelist --top $top
 tee -o $out/modules.txt ls
+
+# Leave out the hierarchy pass. The frontend declares the black box once, with the
+# ports of the first wrapper shape, and the pass would cut every other instance to it.
 
 # Run a short coarse flow. The full synth script takes hours on the encoder and
 # the receive framer, and a simulation netlist needs no area optimization.
@@ -28,7 +34,7 @@ opt -fast
 for {set pass 0} {$pass < 6} {incr pass} {
   techmap t:\$*dff* %n
 }
-opt -fast -nodffe -nosdff
+opt_clean
 abc -script {+strash;map}
 opt_clean -purge
 
