@@ -9,6 +9,10 @@ GATE_TB_OUT := $(GATE_OUT)/top_tb
 GATE_TB_BIN := $(GATE_TB_OUT)/Vtop
 GATE_CASES ?= e2e_layout_z64
 
+# Compile the netlist builds without optimization. Their generated code takes far
+# longer to compile at -O1 than the short cases take to run.
+GATE_TB_COMPILE = $(MAKE) --no-print-directory -j $(JOBS) -f Vtop.mk OPT_FAST=-O0 OPT_SLOW=-O0 Vtop
+
 # Command prefix for the synthesis and the netlist build, which each need several GB
 # (for example a lock shared with other large jobs)
 GATE_WRAP ?=
@@ -52,7 +56,7 @@ $(GATE_TB_BIN): $(GATE_NETLIST) $(GATE_RAM) $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(MODE
 	  -Mdir $(GATE_TB_OUT) $(GATE_NETLIST) $(GATE_RAM) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(GATE_TB_OUT)/build.log 2>&1 \
 	  && echo "gate: netlist verilated in $$(( $$(date +%s) - start )) s" \
-	  && $(GATE_WRAP) $(TOP_TB_COMPILE) -C $(GATE_TB_OUT) >>$(GATE_TB_OUT)/build.log 2>&1 \
+	  && $(GATE_WRAP) $(GATE_TB_COMPILE) -C $(GATE_TB_OUT) >>$(GATE_TB_OUT)/build.log 2>&1 \
 	  || { tail -40 $(GATE_TB_OUT)/build.log; exit 1; }; \
 	echo "gate: netlist build took $$(( $$(date +%s) - start )) s"
 
@@ -100,7 +104,7 @@ $(GATE_UNITS_TB_BIN): $(GATE_UNITS_NETLISTS) $(GATE_UNITS_OUT)/rtl.f $(TOP_TB_SR
 	  --top-module czf_top -Mdir $(GATE_UNITS_TB_OUT) -f $(GATE_UNITS_OUT)/rtl.f $(GATE_UNITS_NETLISTS) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(GATE_UNITS_TB_OUT)/build.log 2>&1 \
 	  && echo "gate: verilated in $$(( $$(date +%s) - start )) s" \
-	  && $(TOP_TB_COMPILE) -C $(GATE_UNITS_TB_OUT) >>$(GATE_UNITS_TB_OUT)/build.log 2>&1 \
+	  && $(GATE_TB_COMPILE) -C $(GATE_UNITS_TB_OUT) >>$(GATE_UNITS_TB_OUT)/build.log 2>&1 \
 	  || { tail -40 $(GATE_UNITS_TB_OUT)/build.log; exit 1; }; \
 	echo "gate: build took $$(( $$(date +%s) - start )) s"
 
