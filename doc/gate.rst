@@ -6,16 +6,19 @@ Gate-level test
 and runs two checks on it. The first starts the netlist from X in Icarus and
 checks that the control outputs are known once reset is released. The second
 runs the transmit-to-receive case ``e2e_layout_z64`` of the top-level
-testbench on the netlist with Verilator, against the C++ reference model. The
-target runs outside CI.
+testbench on the netlist with Verilator, against the C++ reference model.
+``make gate-units`` runs the same cases with netlists of single units placed
+in the RTL top, for a machine that cannot build the whole netlist. Both
+targets run outside CI.
 
 Netlist
 -------
 
 ``dv/gate/synth.tcl`` reads ``rtl/czf.f`` with ``read_slang`` and keeps the
-hierarchy, so the two cores share one synthesized module. The netlist is not
-mapped to ASAP7, because a flat mapped netlist of the whole layout
-configuration does not fit this machine or simulate in reasonable time.
+hierarchy. The frontend gives every instance its own module, so the two cores
+are synthesized twice. The netlist is not mapped to ASAP7, because a flat
+mapped netlist of the whole layout configuration does not fit this machine or
+simulate in reasonable time.
 
 .. list-table::
    :header-rows: 1
@@ -36,14 +39,19 @@ configuration does not fit this machine or simulate in reasonable time.
      - Kept as word-level Yosys flop cells, written as one process per
        register
    * - Output
-     - ``build/gate/synth/netlist.v``, plain Verilog, with the cell counts in
-       ``cells.txt``
+     - ``netlist.v`` (plain Verilog) and the cell counts in ``cells.txt``
 
-The flow is shorter than the synthesis in ``make synth``, because its
-``opt`` and ``abc`` steps take hours on the encoder and the receive framer and
-a simulation netlist needs no area optimization. The wrapper's local
-parameter ``ADDR_W`` is removed from the black-box instances, because Icarus
-refuses to override a local parameter.
+The flow is shorter than the synthesis of ``make synth``, because the ``opt``
+and ``abc`` steps of that flow take hours on the encoder and the receive
+framer, and a simulation netlist needs no area optimization. The script fails
+when a word-level cell other than a flop is left.
+
+Two steps differ from a usual Yosys run. The ``hierarchy`` pass is left out,
+because the frontend declares the RAM black box once with the ports of the
+first wrapper shape it meets, and the pass would cut the ports of every other
+instance to that shape. The make rule fails if the log shows a resized port.
+The wrapper's local parameter ``ADDR_W`` is removed from the black-box
+instances, because Icarus refuses to override a local parameter.
 
 Reset check
 -----------
@@ -74,39 +82,61 @@ configuration after reset).
 
 Data outputs (``m_axis_pay_tdata``, ``m_axis_txc_tdata``) and the ``tuser``
 fields are not checked, because they carry no meaning while their ``tvalid``
-is low.
+is low. The check needs the whole netlist, because Icarus cannot read the
+RTL.
 
 Transmit to receive
 -------------------
 
 The top-level testbench is built a second time in ``build/gate/top_tb/`` with
-the netlist and the RAM wrapper model in place of ``rtl/czf.f``, with the same
-Verilator options as the layout build (``--x-initial unique``, random
+the netlist and the RAM wrapper model in place of ``rtl/czf.f``, with the
+Verilator options of the layout build (``--x-initial unique``, random
 power-up values). The bound simulation twins of the formal properties are
 left out, because they refer to signals inside the units that the netlist
-does not keep. ``GATE_CASES`` lists the cases that run (``e2e_layout_z64`` by
-default). That case loads a profile with Z = 64, runs 8 superframes through
-the transmit side and the line model at 3.8 dB and checks the transmit line,
-the decoded payload and the statistics against the model.
+does not keep. The generated code is compiled at ``-O0``, because at ``-O1``
+it takes far longer to compile than the cases take to run. ``GATE_CASES``
+lists the cases that run (``e2e_layout_z64`` by default). That case loads a
+profile with Z = 64, runs 8 superframes through the transmit side and the
+line model at 3.8 dB and checks the transmit line, the decoded payload and
+the statistics against the model.
 
 Unit netlists in the RTL top
 ----------------------------
 
-``make gate-units`` is a smaller variant for a machine that cannot build or
-simulate the whole netlist. The units in ``GATE_UNITS`` are synthesized one at
-a time with the same script and replace their RTL in the layout top, and the
-rest of the design stays RTL. By default these are ``czf_reset_sync``,
-``czf_regs``, ``czf_profile``, ``czf_dispatch`` and ``czf_output``, which
-cover the APB side, the profile table and loader, the codeword dispatch and
-the in-order release. The cores, the transmit side and the receive framer
-stay RTL. Each of them is too large to synthesize here outside a shared run.
+``make gate-units`` synthesizes the units in ``GATE_UNITS`` one at a time with
+the same script and places their netlists in the layout top, and the rest of
+the design stays RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Area
+     - Units as netlists
+     - Units left in RTL
+   * - Registers and profiles
+     - ``czf_reset_sync``, ``czf_regs``, ``czf_profile``
+     -
+   * - Transmit
+     - ``czf_tx_framer``, ``czf_tx_gearbox``
+     - ``czf_encoder``, ``czf_tx_short_encoder``, ``czf_tx``
+   * - Receive
+     - ``czf_rx_align``, ``czf_rx_check``, ``czf_dispatch``, ``czf_output``
+     - ``czf_hunt``, ``czf_rx_framer``
+   * - Cores
+     - ``czf_core_ctrl``, ``czf_cnu``
+     - ``czf_qsn``, ``czf_core_sched``, ``czf_core_dp``, ``czf_core_unload``,
+       ``czf_core_check``, ``czf_core``
+
+The encoders and the hunt take several GB each to synthesize, so they stay
+RTL. ``czf_qsn`` has more than one parameter set in the design, and it cannot
+be listed, because every instance of a listed module is replaced. The other
+units left in RTL have not been tried as netlists.
 
 The netlists have no parameters, so the overrides of ``CFG`` and the type
-parameters in ``czf_top`` are waived with ``-Wno-PINNOTFOUND``. Each unit is
-synthesized with the defaults of the layout configuration, which are the
-values ``czf_top`` passes. ``dv/gate/expand_list.py`` writes the RTL file
-list without the replaced units' own files and fails when one of them is not
-in the list.
+parameters are waived with ``-Wno-PINNOTFOUND``. Each unit is synthesized
+with the defaults of the layout configuration, which are the values its
+parent passes. ``dv/gate/expand_list.py`` writes the RTL file list without
+the replaced units' own files and fails when one of them is not in the list.
 
 Running
 -------
@@ -118,6 +148,17 @@ You run the whole test from the repository root:
    make gate
 
 ``make gate-synth``, ``make gate-reset`` and ``make gate-top`` run the steps
-one at a time. The synthesis and the netlist build each need several GB, and
-``GATE_WRAP`` sets a command placed in front of both (for example a lock
-shared with other large jobs).
+one at a time, and ``make gate-units`` runs the unit variant. The synthesis,
+the Icarus run and the netlist build each need several GB, and ``GATE_WRAP``
+sets a command placed in front of each of them (for example a lock shared
+with other large jobs). The outputs are placed in ``build/gate/``.
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+     - Target

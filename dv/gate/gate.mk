@@ -13,7 +13,7 @@ GATE_CASES ?= e2e_layout_z64
 # longer to compile at -O1 than the short cases take to run.
 GATE_TB_COMPILE = $(MAKE) --no-print-directory -j $(JOBS) -f Vtop.mk OPT_FAST=-O0 OPT_SLOW=-O0 Vtop
 
-# Command prefix for the synthesis and the netlist build, which each need several GB
+# Command prefix for the synthesis, the Icarus run and the netlist build, which each need several GB
 # (for example a lock shared with other large jobs)
 GATE_WRAP ?=
 
@@ -41,10 +41,10 @@ $(GATE_NETLIST): $(GATE_RTL) $(GATE_DIR)/synth.tcl
 gate-reset: $(GATE_NETLIST) $(GATE_DIR)/gate_reset_tb.v
 	@mkdir -p $(GATE_OUT)/reset
 	@echo "gate: compiling the netlist in Icarus"
-	iverilog -g2012 -D SYNTHESIS -s gate_reset_tb -o $(GATE_OUT)/reset/sim \
+	$(GATE_WRAP) iverilog -g2012 -D SYNTHESIS -s gate_reset_tb -o $(GATE_OUT)/reset/sim \
 	  $(GATE_DIR)/gate_reset_tb.v $(GATE_NETLIST) $(GATE_RAM)
 	@echo "gate: running the reset check"
-	vvp -n $(GATE_OUT)/reset/sim | tee $(GATE_OUT)/reset/run.log
+	$(GATE_WRAP) vvp -n $(GATE_OUT)/reset/sim | tee $(GATE_OUT)/reset/run.log
 	@grep -q '^gate: reset check PASS$$' $(GATE_OUT)/reset/run.log
 
 # Build the top-level testbench around the netlist, with the RAM wrapper's behavioural model
@@ -69,7 +69,8 @@ gate-top: $(GATE_TB_BIN)
 
 # Smaller variant for a machine that cannot hold the whole netlist. These units
 # are synthesized one at a time and replace their RTL in the layout top.
-GATE_UNITS ?= czf_reset_sync czf_regs czf_profile czf_dispatch czf_output
+GATE_UNITS ?= czf_reset_sync czf_regs czf_profile czf_dispatch czf_output czf_tx_framer \
+  czf_tx_gearbox czf_core_ctrl czf_cnu czf_rx_align czf_rx_check
 GATE_UNITS_OUT := $(GATE_OUT)/units
 GATE_UNITS_NETLISTS = $(foreach unit,$(GATE_UNITS),$(GATE_UNITS_OUT)/$(unit)/netlist.v)
 GATE_UNITS_TB_OUT := $(GATE_OUT)/units_tb
@@ -92,16 +93,16 @@ $(GATE_UNITS_OUT)/%/netlist.v: $(GATE_RTL) $(GATE_DIR)/synth.tcl
 
 # Read the RTL without the files of the replaced units. The netlists have no
 # parameters, so the top's parameter overrides are waived with PINNOTFOUND.
-$(GATE_UNITS_OUT)/rtl.f: $(GATE_RTL) $(GATE_DIR)/gate.mk
+$(GATE_UNITS_TB_OUT)/rtl.f: $(GATE_RTL) $(GATE_DIR)/gate.mk
 	@mkdir -p $(@D)
 	@$(PYTHON) $(GATE_DIR)/expand_list.py $(RTL_F) $(addsuffix .sv,$(GATE_UNITS)) > $@
 
-$(GATE_UNITS_TB_BIN): $(GATE_UNITS_NETLISTS) $(GATE_UNITS_OUT)/rtl.f $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(MODEL_LIB)
+$(GATE_UNITS_TB_BIN): $(GATE_UNITS_NETLISTS) $(GATE_UNITS_TB_OUT)/rtl.f $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(MODEL_LIB)
 	@mkdir -p $(GATE_UNITS_TB_OUT)
 	@echo "gate: building the layout top with the unit netlists in $(GATE_UNITS_TB_OUT)"
 	@start=$$(date +%s); \
 	$(GATE_WRAP) $(TOP_TB_VERILATE) -Wno-PINNOTFOUND +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop \
-	  --top-module czf_top -Mdir $(GATE_UNITS_TB_OUT) -f $(GATE_UNITS_OUT)/rtl.f $(GATE_UNITS_NETLISTS) \
+	  --top-module czf_top -Mdir $(GATE_UNITS_TB_OUT) -f $(GATE_UNITS_TB_OUT)/rtl.f $(GATE_UNITS_NETLISTS) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(GATE_UNITS_TB_OUT)/build.log 2>&1 \
 	  && echo "gate: verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(GATE_TB_COMPILE) -C $(GATE_UNITS_TB_OUT) >>$(GATE_UNITS_TB_OUT)/build.log 2>&1 \
