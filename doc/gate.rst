@@ -161,4 +161,46 @@ Results
 
    * - Run
      - Result
-     - Target
+     - Requirement
+   * - Whole netlist (``make gate-synth``)
+     - Not produced. The run with the ``hierarchy`` pass ended after 2,668 s
+       with 1,906,384 cells, but the RAM black-box ports were cut and the
+       netlist was discarded. The next run was stopped by the machine's
+       out-of-memory handler after about 30 minutes, in ``abc`` on
+       ``czf_encoder`` (Yosys 7.4 GB, ABC 6 GB)
+     - Netlist written
+   * - Reset check (``make gate-reset``)
+     - Not run, because there is no whole netlist
+     - Control outputs known after reset
+   * - ``e2e_layout_z64`` on the whole netlist (``make gate-top``)
+     - Not run, because there is no whole netlist
+     - Pass against the model
+   * - ``e2e_layout_z64`` with eleven unit netlists (``make gate-units``)
+     - Pass, 4,373 cycles, 9 superframes, 48 codewords
+     - Pass against the model
+   * - Every layout case (9) with the same build, run directly
+       (``build/gate/units_tb/Vtop +verilator+rand+reset+2``)
+     - 9 passed, 0 failed, 315 s
+     - Pass against the model
+
+The unit netlists of ``make gate-units`` hold 465,840 cells in all, counting
+every Yosys gate and every word-level flop as one cell. The largest are
+``czf_dispatch`` (175,572), ``czf_tx_gearbox`` (90,590) and ``czf_cnu``
+(55,259). The Verilator build of the layout top with them took 565 s to
+verilate and peaked at 3.4 GB.
+
+Known issues
+------------
+
+* The whole netlist has not been produced on this machine, so the reset
+  check and the whole-netlist run of ``e2e_layout_z64`` have not run. The
+  synthesis needs at least 13 GB at its peak, and it shares the machine
+  with other large jobs.
+* ``make gate-units`` covers eleven units. The encoders, the hunt, the
+  receive framer, the transmit top and most of each core run as RTL.
+* Only the port widths of the first five units (``czf_reset_sync`` to
+  ``czf_output``) were checked against the RTL top with a Verilator lint
+  run, which showed no width warning at ``czf_top``. The lint run of the
+  eleven-unit set was stopped for lack of memory.
+* The reset bench was run only against a behavioural stand-in for
+  ``czf_top``, to check that it reports an X on a control output.
