@@ -138,6 +138,15 @@ with the defaults of the layout configuration, which are the values its
 parent passes. ``dv/gate/expand_list.py`` writes the RTL file list without
 the replaced units' own files and fails when one of them is not in the list.
 
+``make gate-units`` also runs ``dv/gate/gate_regs_reset_tb.v`` in Icarus
+(``make gate-units-reset``). It connects the netlists of ``czf_reset_sync``,
+``czf_regs`` and ``czf_profile`` as ``czf_top`` does, ties the transmit,
+receive and core inputs to idle (both cores idle with a free input buffer,
+no held side, the receive side off) and runs the reset sequence of the
+reset check from an all-X start. It checks ``pready``, ``pslverr`` and
+``irq`` on every cycle after the release and reads ``ID`` and ``STATUS``. The
+stream outputs are not part of this check, because their units stay RTL.
+
 Running
 -------
 
@@ -178,6 +187,10 @@ Results
    * - ``e2e_layout_z64`` with eleven unit netlists (``make gate-units``)
      - Pass, 4,373 cycles, 9 superframes, 48 codewords
      - Pass against the model
+   * - APB reset check of the register and profile netlists
+       (``make gate-units-reset``)
+     - Pass, 1,026 cycles checked, ``ID`` and ``STATUS`` as specified
+     - Control outputs known after reset
    * - Every layout case (9) with the same build, run directly
        (``build/gate/units_tb/Vtop +verilator+rand+reset+2``)
      - 9 passed, 0 failed, 315 s
@@ -194,6 +207,8 @@ Known issues
 
 * The whole netlist has not been produced on this machine, so the reset
   check and the whole-netlist run of ``e2e_layout_z64`` have not run. The
+  reset state of the stream outputs (``tready``, ``tvalid``, ``tlast``) has
+  not been checked at gate level. The
   synthesis needs at least 13 GB at its peak, and it shares the machine
   with other large jobs.
 * ``make gate-units`` covers eleven units. The encoders, the hunt, the
@@ -202,5 +217,5 @@ Known issues
   ``czf_output``) were checked against the RTL top with a Verilator lint
   run, which showed no width warning at ``czf_top``. The lint run of the
   eleven-unit set was stopped for lack of memory.
-* The reset bench was run only against a behavioural stand-in for
-  ``czf_top``, to check that it reports an X on a control output.
+* The whole-design reset bench was run only against a behavioural stand-in
+  for ``czf_top``, to check that it reports an X on a control output.

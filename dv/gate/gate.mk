@@ -109,9 +109,22 @@ $(GATE_UNITS_TB_BIN): $(GATE_UNITS_NETLISTS) $(GATE_UNITS_TB_OUT)/rtl.f $(TOP_TB
 	  || { tail -40 $(GATE_UNITS_TB_OUT)/build.log; exit 1; }; \
 	echo "gate: build took $$(( $$(date +%s) - start )) s"
 
-gate-units: $(GATE_UNITS_TB_BIN)
+gate-units: $(GATE_UNITS_TB_BIN) gate-units-reset
 	@for name in $(GATE_CASES); do \
 	  echo "gate: running $$name with the unit netlists"; \
 	  $(GATE_UNITS_TB_BIN) $(TOP_TB_ARGS) --only=$$name || exit 1; \
 	done
 	@echo "gate: passed with netlists of $(GATE_UNITS)"
+
+# Start the register and profile netlists from X in Icarus, with the other sides tied idle
+GATE_REGS_NETLISTS = $(foreach unit,czf_reset_sync czf_regs czf_profile,$(GATE_UNITS_OUT)/$(unit)/netlist.v)
+
+.PHONY: gate-units-reset
+gate-units-reset: $(GATE_REGS_NETLISTS) $(GATE_DIR)/gate_regs_reset_tb.v
+	@mkdir -p $(GATE_OUT)/regs_reset
+	@echo "gate: compiling the register and profile netlists in Icarus"
+	iverilog -g2012 -D SYNTHESIS -s gate_regs_reset_tb -o $(GATE_OUT)/regs_reset/sim \
+	  $(GATE_DIR)/gate_regs_reset_tb.v $(GATE_REGS_NETLISTS) $(GATE_RAM)
+	@echo "gate: running the APB reset check"
+	vvp -n $(GATE_OUT)/regs_reset/sim | tee $(GATE_OUT)/regs_reset/run.log
+	@grep -q '^gate: APB reset check PASS$$' $(GATE_OUT)/regs_reset/run.log
