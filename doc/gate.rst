@@ -127,15 +127,16 @@ the design stays RTL.
      - ``czf_qsn``, ``czf_core_sched``, ``czf_core_dp``, ``czf_core_unload``,
        ``czf_core_check``, ``czf_core``
 
-The encoders and the hunt take several GB each to synthesize, so they stay
-RTL. ``czf_qsn`` has more than one parameter set in the design, and it cannot
-be listed, because every instance of a listed module is replaced. The other
-units left in RTL have not been tried as netlists.
+``czf_encoder`` and ``czf_hunt`` stay RTL because of their size (484,469 and
+251,439 cells in the discarded whole netlist). ``czf_qsn`` has more than one
+parameter set in the design, and it cannot be listed, because every instance
+of a listed module is replaced. The other units left in RTL have not been
+tried as netlists.
 
 The netlists have no parameters, so the overrides of ``CFG`` and the type
 parameters are waived with ``-Wno-PINNOTFOUND``. Each unit is synthesized
-with the defaults of the layout configuration, which are the values its
-parent passes. ``dv/gate/expand_list.py`` writes the RTL file list without
+with its defaults in the layout configuration, so a unit can only be listed
+where its parent passes those defaults. ``dv/gate/expand_list.py`` writes the RTL file list without
 the replaced units' own files and fails when one of them is not in the list.
 
 ``make gate-units`` also runs ``dv/gate/gate_regs_reset_tb.v`` in Icarus
