@@ -194,14 +194,14 @@ Results
      - Control outputs known after reset
    * - Every layout case (9) with the same build, run directly
        (``build/gate/units_tb/Vtop +verilator+rand+reset+2``)
-     - 9 passed, 0 failed, 315 s
+     - 9 passed, 0 failed, 343 s
      - Pass against the model
 
 The unit netlists of ``make gate-units`` hold 465,840 cells in all, counting
 every Yosys gate and every word-level flop as one cell. The largest are
 ``czf_dispatch`` (175,572), ``czf_tx_gearbox`` (90,590) and ``czf_cnu``
-(55,259). The Verilator build of the layout top with them took 565 s to
-verilate and peaked at 3.4 GB.
+(55,259). The Verilator build of the layout top with them took 646 s on the
+shared machine (398 s of it in Verilator, which peaked at 3.4 GB).
 
 Known issues
 ------------
