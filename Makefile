@@ -36,6 +36,7 @@ all: lint elab test
 -include syn/syn.mk
 -include dv/mutants/mutants.mk
 -include dv/cover/cover.mk
+-include dv/gate/gate.mk
 
 # Lint both shipped configurations with Verilator and slang
 lint:
