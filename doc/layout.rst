@@ -97,11 +97,12 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
      - Whole (``make pnr-czf_regs``)
    * - ``czf_profile``
      - 173,351 with its four 512 x 15 profile tables in flops (30,720 of its
-       32,622 flops), and 18,553 cells with the tables in 16 macros (the
+       32,622 flops), and 17,720 cells with the tables in 16 macros (the
        synthesis step of ``make pnr-czf_profile``)
      - Whole with macros (``make pnr-czf_profile``)
    * - ``czf_core`` (one core)
-     - 368,971 of logic outside the stores
+     - 368,971 of logic outside the stores, and 26,030 for the stage A slice
+       (the synthesis step of ``make pnr-czf_qsn_stage``)
      - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
        (``make pnr-czf_qsn_stage``)
    * - ``czf_output``
@@ -155,19 +156,20 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_regs``
    * - ``czf_profile``
      - Whole, layout configuration, 16 macros
-     - 18,553 after synthesis, macros included
+     - 24,074 after clock tree synthesis (17,720 after synthesis, macros
+       included)
+     - 16
      - 
      - 
      - 
      - 
-     - 
-     - 
-     - Not finished, stopped after placement
+     - 552, unfinished
+     - Miss, detailed routing not finished in two attempts
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
      - One lane of stage A at ``Z_MAX`` 64
-     - Not laid out
-     - 
+     - 26,030 after synthesis, not laid out
+     - 0
      - 
      - 
      - 
@@ -183,10 +185,41 @@ reset's worst removal check at ``BC`` has 33.6 ps.
 The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 96 minutes on a machine shared with other jobs.
 
-The first run of ``czf_profile`` was stopped after detailed placement. At that point it had 23,730 standard cells besides its 16 macros and
-a worst slack of 235.6 ps for setup and 24.7 ps for hold, both as the flow
-reports them with placement parasitics and ideal clocks. It has had
-one attempt.
+The first run of ``czf_profile`` was stopped after detailed placement with
+23,730 standard cells besides its 16 macros. The second run went on through
+clock tree synthesis and global routing without an error, so that stop did not
+come back. Its figures before detailed routing are below in picoseconds, as
+the flow reports them over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Detailed placement (ideal clocks)
+     - 23,107
+     - 155.6
+     - 22.9
+   * - Clock tree synthesis
+     - 24,074
+     - 10.9
+     - -15.4
+   * - Global routing, after the flow's repair
+     - 24,074
+     - 26.9
+     - 27.6
+
+The hold repair of clock tree synthesis starts from 2,507 violating endpoints,
+the worst a reset removal check at -285.0 ps, and leaves one of -15.4 ps at
+``u_switch.pending_valid[1]``. With the parasitics of global routing no hold
+violation is left, and the flow's repair resizes five cells on the
+``prof_rsp`` outputs, which had up to -32.8 ps of setup slack there.
+The detailed router then left 6,003, 768 and 552 violations after its first
+three iterations. The run was stopped in the fourth iteration, after about 90
+minutes of detailed routing on a machine shared with other jobs, for lack of
+time. It has no final report, so the slacks of the routed layout are not known.
 
 Known limits
 ------------
@@ -194,7 +227,10 @@ Known limits
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
   libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
   two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``czf_profile`` and ``czf_qsn_stage`` have not been laid out yet, so
-  ``make pnr`` fails on their missing reports until they are.
+* ``make pnr`` lays out and checks ``czf_regs`` alone (``PNR_UNITS``).
+  ``czf_profile`` left the list after two attempts that did not finish detailed
+  routing, and ``czf_qsn_stage`` has not been run. Both can still be laid out
+  with their own targets, and ``make pnr PNR_UNITS="czf_regs czf_profile"``
+  checks them together. A stopped run picks up from its last finished step.
 * No layout covers the decoder core yet (the stage A slice is set up but not
   run), nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.

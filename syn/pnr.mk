@@ -1,6 +1,8 @@
 # Layout with the OpenROAD flow, unit by unit
 
-PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
+# Units set up for layout, and the units that make pnr lays out and checks
+PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage
+PNR_UNITS ?= czf_regs
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 
@@ -9,8 +11,8 @@ PNR_CORES ?= 3
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr-ram-check $(addprefix pnr-,$(PNR_UNITS))
-$(addprefix pnr-,$(PNR_UNITS)): pnr-%:
+.PHONY: pnr-ram-check $(addprefix pnr-,$(PNR_LAYOUTS))
+$(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: laying out $*, log in $(PNR_WORK)/$*.log"
 	@$(PNR_FLOW) CZF_UNIT=$* > $(PNR_WORK)/$*.log 2>&1 || \
