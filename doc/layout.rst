@@ -156,15 +156,14 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_regs``
    * - ``czf_profile``
      - Whole, layout configuration, 16 macros
-     - 24,074 after clock tree synthesis (17,720 after synthesis, macros
-       included)
+     - 24,074 (17,720 after synthesis, macros included)
      - 16
-     - 
-     - 
-     - 
-     - 
-     - 552, unfinished
-     - Miss, detailed routing not finished in two attempts
+     - 20.7
+     - 74.4
+     - 560.7
+     - 33.2
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
      - One lane of stage A at ``Z_MAX`` 64
@@ -188,8 +187,8 @@ The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 The first run of ``czf_profile`` was stopped after detailed placement with
 23,730 standard cells besides its 16 macros. The second run went on through
 clock tree synthesis and global routing without an error, so that stop did not
-come back. Its figures before detailed routing are below in picoseconds, as
-the flow reports them over both corners.
+come back and the layout passed. Its figures before detailed routing are below
+in picoseconds, as the flow reports them over both corners.
 
 .. list-table::
    :header-rows: 1
@@ -216,10 +215,11 @@ the worst a reset removal check at -285.0 ps, and leaves one of -15.4 ps at
 ``u_switch.pending_valid[1]``. With the parasitics of global routing no hold
 violation is left, and the flow's repair resizes five cells on the
 ``prof_rsp`` outputs, which had up to -32.8 ps of setup slack there.
-The detailed router then left 6,003, 768 and 552 violations after its first
-three iterations. The run was stopped in the fourth iteration, after about 90
-minutes of detailed routing on a machine shared with other jobs, for lack of
-time. It has no final report, so the slacks of the routed layout are not known.
+The detailed router took seven iterations (6,003, 768, 552, 17, 4, 4 and 0
+violations) and 88 minutes on a machine shared with other jobs. The worst setup
+path of the final layout at ``WC`` runs from ``prof_req[42]`` to
+``prof_rsp[27]`` between the two port delays, and the worst hold path at ``BC``
+runs from ``u_switch.first_read`` to ``u_switch.tag_first``.
 
 Known limits
 ------------
@@ -227,10 +227,7 @@ Known limits
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
   libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
   two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``make pnr`` lays out and checks ``czf_regs`` alone (``PNR_UNITS``).
-  ``czf_profile`` left the list after two attempts that did not finish detailed
-  routing, and ``czf_qsn_stage`` has not been run. Both can still be laid out
-  with their own targets, and ``make pnr PNR_UNITS="czf_regs czf_profile"``
-  checks them together. A stopped run picks up from its last finished step.
+* ``czf_qsn_stage`` has not been laid out, so it is left out of
+  ``PNR_UNITS``. It can still be laid out with ``make pnr-czf_qsn_stage``.
 * No layout covers the decoder core yet (the stage A slice is set up but not
   run), nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
