@@ -30,7 +30,8 @@ First review
        write-through.
      - ``make test-core``: two layers sharing one column per lane, and the
        cycles per iteration of the default code. Core assertion: no A-stage
-       read of a column with a write in flight.
+       read of a column with a write in flight. ``make formal``: the
+       scoreboard job.
    * - 2
      - Stage B (subtract, magnitude, two-minimum over eight lanes and the
        running merge) is about twice the cycle. Split, the loop has four
@@ -101,6 +102,7 @@ First review
      - Arrays of about 1 kbit and up map to macros in the layout build. Units
        still too large are laid out at a reduced size or as slices.
      - ``make synth`` cell counts per unit at the layout configuration.
+       ``make pnr`` layouts of the units that fit.
 
 Second review
 -------------
@@ -259,16 +261,17 @@ an assertion and a test each.
      - low
      - Both come from the output unit's event at the ``tlast`` transfer, and
        the snapshot is delayed by the same cycle as the counter.
-     - ``make test-out``: the event fires at the ``tlast`` transfer. A
-       top-level case with a stalled ``tlast`` has not been written.
+     - ``make test-out``: the event fires at the ``tlast`` transfer.
+       ``make test-top-layout``: ``corner_tlast_stall_uncorrectable``.
    * - 23
      - The specification gave no bound on how long ``tlast`` can be held.
      - low
      - The interface specification gives the bound, ``W_total`` + 4 cycles
        after the core's result, and defines ``W_total`` once.
      - ``make test-core``: ``limit_corrected_late`` measures ``W_total`` + 4 on
-       the default code. Profiles with a large ``W_total`` are not run at the
-       top level.
+       the default code. ``make test-top-layout``: the
+       ``corner_check_outlasts_*`` cases (``W_total`` up to 113 with packets
+       of one to three beats).
    * - 24
      - The check was not in the synthesis run.
      - low
@@ -311,7 +314,9 @@ not run says so.
    * - 5, 15
      - ``mode_rx_switch``, ``mode_rx_switch_after_loss`` (every core busy at
        the loss, shown at the ports) and ``mode_rx_switch_small_z_drain`` pass
-       in ``make test-top``.
+       in ``make test-top``. ``make formal`` proves on ``czf_switch`` that a
+       broadcast or header change happens only while the receive side is
+       drained.
    * - 6
      - The register routes of ``make test-top`` pass (``reg_framer_cfg``,
        ``reg_select_rules``, ``reg_ctrl_align_len``). The ``CTRL`` refusal
@@ -330,11 +335,15 @@ not run says so.
        with their figures in the README.
    * - 10
      - ``make synth`` cell counts at the layout configuration are recorded in
-       the synthesis document. Only ``czf_regs`` has been laid out.
+       the synthesis document. ``czf_regs`` and ``czf_profile`` are laid out
+       whole and pass at both corners. No core slice has completed a layout.
    * - 14, 16, 18
      - ``mode_tx_enable_toggle``, ``mode_rx_enable_toggle``, the register
        tests and the ``disable`` and ``dry_source`` cases of ``make test-tx``
        pass.
-   * - 22, 25
+   * - 22, 23, 25
      - ``make test-out`` passes, with the event at the ``tlast`` transfer and
-       ``default_limit_no_gap``. No top-level case stalls ``tlast``.
+       ``default_limit_no_gap``. ``make test-top-layout`` passes
+       ``corner_tlast_stall_uncorrectable`` (interrupt, pin and counters change
+       only at the ``tlast`` transfer) and the four
+       ``corner_check_outlasts`` cases against the model.

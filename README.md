@@ -18,6 +18,10 @@ cores and releases the payload in input order.
  APB <--> czf_regs <--> czf_profile (four profiles, validator, schedule broadcast)   --> irq
 ```
 
+This is release 1.0. It has every feature below and no known data corruption
+or hang. The known issues at the end list the targets and checks that it does
+not yet meet.
+
 ## Features
 
 - Layered offset min-sum decoding with 5-bit channel LLRs, 6-bit check messages
@@ -41,8 +45,9 @@ and the software register header is [sw/czf_regs.h](sw/czf_regs.h).
 
 ## Build and test
 
-You need Verilator 5, slang, Yosys with `read_slang`, a C++17 compiler, GNU
-make, ccache and Python 3. The test command, which CI runs, is:
+You need Verilator 5, slang, Yosys with `read_slang`, SymbiYosys with its
+solvers, eqy, a C++17 compiler, GNU make, ccache and Python 3. The test
+command, which CI runs, is:
 
 ```
 make ci
@@ -53,12 +58,16 @@ make ci
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
 | `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
-| `make mutants-ci` | Every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test, after one run of each test without a fault |
-| `make ci` | All four above |
+| `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
+| `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard, output release order and progress, codeword flow and the profile-switch drain, 15 jobs ([doc/formal.rst](doc/formal.rst)) |
+| `make mutants-prove` | eqy proof of the mutant row listed as equivalent |
+| `make mutants-ci` | Every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
+| `make ci` | `lint`, `elab`, `coverage` (in place of `test`, so the suites are built once), `formal` and `mutants-prove`, then `mutants-ci` |
+| `make test-top-long` | The long top-level runs: every alignment offset at both word lengths, the accuracy codewords and 1,000 superframes at 2e-2 (outside CI, about 20 minutes) |
 | `make accuracy` | Frame error rate of the bit-exact model against a floating-point layered sum-product decoder (outside CI) |
 | `make synth` | Unit-by-unit synthesis to ASAP7 and static timing at the slow corner (outside CI) |
 | `make pnr` | Layout of units on ASAP7 with the OpenROAD flow, checked at both corners (outside CI) |
-| `make formal` | SymbiYosys proofs of in-order release and exclusive ownership (outside CI) |
+| `make gate-units` | Gate-level runs with unit netlists in the layout top, and a reset check from X in Icarus (outside CI, [doc/gate.rst](doc/gate.rst)) |
 | `make code` | Regenerates the default code tables |
 
 The layout configuration comes out of reset without an active profile, because
@@ -67,7 +76,8 @@ up to 64 first (interface specification, Layout configuration).
 
 The documents are in `doc/`: the interface specification, the design, the
 decoder core, the transmit and receive units, the default code, the accuracy
-run, the synthesis run, the layout, the formal proofs and the design review.
+run, the synthesis run, the layout, the gate-level test, the formal proofs,
+coverage and the design review.
 
 ## Measured results
 
@@ -80,55 +90,95 @@ run, the synthesis run, the layout, the formal proofs and the design review.
 | Latency, last LLR to last payload bit, input at 125 Gb/s | at most 320 cycles | 301 cycles (worst 400 at the full input rate) | `make test-top` |
 | Latency, codewords corrected in iteration 8 | at most 320 cycles | 301 cycles | `make test-top` |
 | Bit-exact model against floating-point sum-product at FER 1e-2 | within 0.3 dB | 0.10 dB | `make accuracy` |
-| Framer lock from a random offset at a sign-bit error rate of 2e-2 | within 4 superframes | 3.01 superframes | `make test-framer` |
-| False losses of lock over 1,000 superframes at 2e-2 | none | none | `make test-framer` |
-| Transmit line busy while payload is offered, Z = 17, 64, 100, 256 and n = 128, 136, 192, 255, 256 | every cycle | every cycle | `make test-tx`, `make test-top` |
+| RTL against the model on the 336 accuracy codewords (84 of block 0 at each of the four grid points) | bit for bit | 0 of 336 differ | `make test-top-long` |
+| Framer lock from a random offset at a sign-bit error rate of 2e-2 | within 4 superframes | 3.01 superframes (2.735 at the top level) | `make test-framer`, `make test-top` |
+| False losses of lock over 1,000 superframes at 2e-2 | none | none in the framer testbench, none at the top level with 8,000 codewords compared | `make test-framer`, `make test-top-long` |
+| Alignment word at every bit offset, AW_LEN 32 and 128 | every offset | 256 of 256 at both lengths | `make test-top-long` |
+| Transmit line busy while payload is offered, Z = 17, 64, 100, 256 and n = 128, 136, 192, 255, 256, and from the first beat after an enable | every cycle | every cycle | `make test-tx`, `make test-top` |
 | Receive input rate, Z = 32, 60, 64, 100, 128 | every cycle | 1.000 beats per cycle | `make test-framer`, `make test-top` |
+| Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (637 of 637, 12 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 99.31% (1,007 of 1,014, 4 excluded with reasons) | `make coverage` |
+| Named cover points of the test plan | every point hit | 183 of 184 (`qbuf_full` not hit, see known issues) | `make coverage` |
+| Formal proofs | every job passes | 15 of 15 | `make formal` |
+| Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
 | Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
+| Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, layout configuration | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps (setup/hold), 0 DRC | `make pnr-czf_profile` |
+| Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
-doc/synthesis.rst). Units marked "before" were synthesized from an RTL version
-older than this release and must be run again.
+doc/synthesis.rst). Every run meets 1.875 ns. "Final" rows were synthesized
+from the RTL of this release, "unchanged" rows from an earlier RTL whose
+sources for that run have not changed, and "older" rows from an RTL that has
+changed since and must be run again. Parts runs time a unit without some of
+its blocks, and the synthesis document gives the paths across each cut.
 
 | Run | Cells | Worst slack (ps) | RTL |
 |---|---|---|---|
-| `full/czf_qsn` | 117,024 | +90.0 | current |
-| `full/czf_cnu` | 228,874 | +104.0 | current |
-| `full/czf_core_ctrl` | 29,642 | +109.4 | current |
-| `full/czf_core_unload` with the final check | 306,761 | +220.3 | current |
-| `full/czf_core_check` | 148,607 | +622.5 | current |
-| `full/czf_core_dp_lanes2` (two of eight lanes) | 579,161 | +353.7 | current |
-| `full/czf_hunt` | 278,282 | +476.4 | before |
-| `full/czf_encoder` | 1,335,758 | +559.0 | before |
-| `full/czf_tx_short_encoder` | 172,844 | +679.9 | current |
-| `full/czf_tx_framer` | 45,397 | -177.6 | current |
-| `full/czf_tx_gearbox` | 137,465 | +456.4 | before |
-| `full/czf_output` | 86,878 | +570.4 | before |
-| `full/czf_regs` | 9,096 | +494.8 | before |
-| `layout/czf_core_macro` (arrays as macros) | 509,463 | +9.9 | before |
-| `layout/czf_rx_framer` | 379,374 | +794.2 | before |
-| `layout/czf_dispatch` | 146,593 | +763.2 | before |
-| `layout/czf_output` | 41,036 | +707.1 | before |
-| `layout/czf_profile` | 172,072 | +374.4 | current |
-| `layout/czf_regs` | 9,226 | +513.3 | current |
+| `full/czf_qsn` | 117,024 | +90.0 | unchanged |
+| `full/czf_cnu` | 228,874 | +104.0 | unchanged |
+| `full/czf_core_ctrl` | 29,642 | +109.4 | unchanged |
+| `full/czf_core_unload` with the final check | 306,761 | +220.3 | unchanged |
+| `full/czf_core_check` | 148,607 | +622.5 | unchanged |
+| `full/czf_core_dp_lanes2` (two of eight lanes) | 579,161 | +353.7 | older |
+| `full/czf_hunt` | 278,282 | +476.4 | unchanged |
+| `full/czf_encoder` | 1,335,758 | +559.0 | older |
+| `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
+| `full/czf_tx_framer` | 45,660 | +160.3 | final |
+| `full/czf_tx_gearbox` | 145,564 | +419.6 | final |
+| `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,423 | +767.8 | final |
+| `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | final |
+| `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | final |
+| `full/czf_output` | 97,862 | +627.3 | final |
+| `full/czf_regs` | 9,180 | +549.8 | final |
+| `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | final |
+| `layout/czf_core_macro` (arrays as macros) | 509,463 | +9.9 | older |
+| `layout/czf_rx_framer_shell` | 65,507 | +778.2 | final |
+| `layout/czf_dispatch` | 245,748 | +264.0 | final |
+| `layout/czf_output` | 40,864 | +703.7 | final |
+| `layout/czf_profile` | 172,072 | +374.4 | unchanged |
 
 ## Known issues
 
-Each line is a failing test, a missed target or a part not yet built.
+Each line is a failing test, a missed target or a part not yet built or run.
 
-- Timing: the transmit framer misses 1.875 ns by 178 ps at the slow corner
-  (`full/czf_tx_framer`, `make synth`) since codewords of one beat or less got
-  their own plan. One attempt to shorten the path (12-bit arithmetic) gave
-  -190 ps. The transmit gearbox, the receive framer and the dispatcher have not
-  been timed since their changes in this release, the full-size receive
-  framer, dispatcher and profile table have never been synthesized, and the
-  whole full-size design does not fit this machine.
-- Layout (`make pnr`): only `czf_regs` has been laid out and passes.
-  `czf_profile` with its tables as macros (18,553 cells) stopped after
-  detailed placement, and the core slice `czf_qsn_stage` has not run, so
-  `make pnr` fails. No layout covers a core, the output unit, the dispatcher or
-  the framers. One core at the layout size has about 369,000 cells of logic
-  outside its arrays, far past the 40,000 cells a layout unit may have.
+- Synthesis: the full-size encoder (`full/czf_encoder`) and the layout-size
+  core with its arrays as macros (`layout/czf_core_macro`) have not been
+  synthesized since the short codeword path and the final check. A new run
+  of the encoder was stopped for lack of memory beside the other jobs of this
+  machine. The core datapath row predates the removal of the sweep flag. The
+  receive framer and the full-size dispatcher are timed by parts, and the
+  whole full-size design does not fit this machine (`make synth`,
+  doc/synthesis.rst).
+- Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
+  pass. No layout covers a core, the output unit, the dispatcher, the framers
+  or the transmit side. The core slice `czf_qsn_stage` (26,030 cells after the
+  flow's synthesis step, `make pnr-czf_qsn_stage`) has not completed a layout
+  and is not in `PNR_UNITS`. One core at the layout size has about 369,000
+  cells of logic outside its arrays, far past the 40,000 cells a layout unit
+  may have.
+- Gate level: the whole layout configuration was not synthesized to a netlist
+  here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
+  the encoder), so `make gate` (the reset check from X of the whole top and
+  `e2e_layout_z64` on the whole netlist) has not run. `make gate-units` passes
+  with eleven unit netlists in the RTL top (the encoder, the hunt correlators,
+  the QSN and the remaining units stay RTL), and its reset check from X covers
+  the register and profile netlists only, so the stream outputs' reset state
+  is not checked at gate level.
+- Coverage: cover point `qbuf_full` (a lane of the Q buffer holding all nine
+  entries) is never hit. By the issue rules a lane holds at most one entry per
+  column block, eight at `NB_MAX` 64, so the ninth entry appears unreachable
+  at this configuration. This is reasoning, not a proof. `qbuf_lane_share`
+  covers the eight-entry case. `make coverage` prints the point as a known
+  issue and does not fail on it.
+- Formal: the codeword flow proof is bounded at 16 cycles and uses a commit
+  source in place of the dispatcher, so it does not prove that the n-th commit
+  holds the n-th input codeword's LLRs. The core control is proved at a
+  reduced configuration (2 lanes, 4 column words, Z_MAX 16), and no bound from
+  a codeword's last LLR to its packet end is proved (`make formal`,
+  doc/formal.rst).
+- Mutants: m01 (dispatcher descriptor write) survives and is waived, because
+  the cores sample the descriptor only with its commit pulse. An eqy proof on
+  a wrapper that shows the descriptor only with that pulse did not finish.
 - The receive input runs below the line rate where Z x nb is below
   256 x ceil(nb/8), because the dispatcher writes at most eight blocks of one
   codeword per cycle, and by up to about 10% for some profiles with Z from 33
@@ -139,38 +189,17 @@ Each line is a failing test, a missed target or a part not yet built.
   `rate_tx_z17` run on the layout build, as the transmit document describes).
 - The default code models 30 cycles per iteration against the aim of 28, and a
   codeword takes 253 cycles of core time against the aim of 240.
-- `make formal`: seven of eight jobs pass. `czf_dispatch.blocks` no longer
-  elaborates, because its harness assumes codewords that start at the first LLR
-  of a beat, which the dispatcher no longer requires. The proofs run outside
-  CI. Their simulation twins (`dv/formal/*_props.sv`) are bound into both
-  top-level builds, so `make test` runs them as assertions.
-- Mutants (`dv/mutants/mutants.tsv`, deliberate test bugs) all run in
-  `make mutants-ci`, the top-level rows on the layout build. The table holds 28
-  rows, because m14 and m15 left with the limit sweep whose lines they were
-  drawn on, and no refill has been drawn. In the last full run m01 (dispatcher
-  descriptor write) and m10 (validator reset value of `check_first`) survived
-  and are listed in `dv/mutants/known.tsv` with reasons that are not proved by
-  eqy. Every other row that finished was killed. The transmit rows m33, m34
-  and m35 had not finished in that run when this release was landed.
-- CI time: `.ci/run` is expected to take about an hour on this 8-core machine
-  against the aim of ten minutes. In the last run lint, elab and the test
-  suites took 19 minutes, and each transmit mutant takes about 16 minutes,
-  mostly its two builds of the transmit testbench.
 - The `CTRL` refusal of an enable for the alignment length cannot be reached
   from the registers, because the `FRAMER_CFG` write and the profile select
   refuse every route to it first. `make test-top` tests those routes, and an
   assertion in `czf_regs` states the rule.
-- Not tested at the top level: a stalled `tlast` beat of an uncorrectable
-  codeword, and profiles whose final check outlasts their payload (large
-  W_total with short packets). The review of the final check (design review
-  rows 20 to 25) lists them.
 - The address checks of the RAM wrapper fire in the first power-up cycle of
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
-- The long top-level runs (`make test-top-long`: all 256 offsets, all 336
-  accuracy codewords, 1,000 superframes at 2e-2) have not been run.
-- Not built yet: the coverage target and its cover points, the gate-level test
-  of the synthesized netlist.
+- The output unit's release-bound assertion restarts its count whenever
+  `tready` is low, so under random backpressure it does not bound a long hold.
+- CI time: `.ci/run` took CI_TIME on this 8-core machine against the aim of
+  half an hour. `make test-top-long` (about 19 minutes) runs outside CI.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
