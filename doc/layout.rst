@@ -109,7 +109,7 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
      - 41,036
      - None
    * - ``czf_dispatch``
-     - 146,593
+     - 245,748
      - None
    * - ``czf_rx_framer``
      - 379,374
