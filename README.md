@@ -152,8 +152,9 @@ Each line is a failing test, a missed target or a part not yet built or run.
 - Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
   pass. No layout covers a core, the output unit, the dispatcher, the framers
   or the transmit side. The core slice `czf_qsn_stage` (26,030 cells after the
-  flow's synthesis step, `make pnr-czf_qsn_stage`) has not completed a layout
-  and is not in `PNR_UNITS`. One core at the layout size has about 369,000
+  flow's synthesis step, `make pnr-czf_qsn_stage`) is not in `PNR_UNITS`. Its
+  one attempt reached detailed routing and was stopped for time after the
+  first router iteration, with 15,021 violations left. One core at the layout size has about 369,000
   cells of logic outside its arrays, far past the 40,000 cells a layout unit
   may have.
 - Gate level: the whole layout configuration was not synthesized to a netlist
