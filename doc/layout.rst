@@ -229,6 +229,7 @@ Known limits
   two corners. The slacks at ``BC`` are taken as the flow reports them.
 * ``czf_qsn_stage`` has not completed a layout, so it is left out of
   ``PNR_UNITS``. Its one run reached detailed routing and was stopped for
-  time after the first router iteration, with 15,021 violations left. It can still be laid out with ``make pnr-czf_qsn_stage``.
-* No layout covers the decoder core yet (the stage A slice is set up but not
-  run), nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
+  time after the first router iteration, with 15,021 violations left. It can
+  still be laid out with ``make pnr-czf_qsn_stage``.
+* No layout covers the decoder core yet (the stage A slice has not completed),
+  nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
