@@ -200,10 +200,11 @@ Each line is a failing test, a missed target or a part not yet built or run.
   assertion in the first two power-up cycles and says how many it saw.
 - The output unit's release-bound assertion restarts its count whenever
   `tready` is low, so under random backpressure it does not bound a long hold.
-- CI time: `.ci/run` took 45 minutes on this 8-core machine, shared with a
-  layout run, against the aim of half an hour. Lint, elab, coverage, the
-  proofs and the eqy proof took 23 minutes side by side, and the mutant pool
-  28 minutes, led by the framer rows at about 1,000 s each.
+- CI time: `.ci/run` took 45 and 50 minutes in two runs on this 8-core
+  machine, each shared with a layout run, against the aim of half an hour.
+  Lint, elab, coverage, the proofs and the eqy proof took about 20 minutes
+  side by side, and the mutant pool about 28 to 35 minutes, led by the framer
+  and top-level rows.
   `make test-top-long` (about 19 minutes) runs outside CI.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
