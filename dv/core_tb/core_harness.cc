@@ -9,6 +9,7 @@
 #include <type_traits>
 
 #include "../cover/cover_dump.h"
+#include "core_profiles.h"
 #include "Vczf_core_harness.h"
 #include "verilated.h"
 
@@ -23,8 +24,6 @@ constexpr int kWordWidth = 3;
 constexpr int kRowWidth = 4;
 constexpr int kWeightWidth = 6;
 constexpr int kTagMask = 31;
-
-int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
 
 // Field access on narrow and wide Verilator ports
 template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>

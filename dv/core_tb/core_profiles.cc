@@ -12,8 +12,6 @@ namespace core_tb {
 
 namespace {
 
-int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
-
 template <typename T>
 void shuffle(std::vector<T>& items, czf::Rng& rng) {
   for (int i = static_cast<int>(items.size()) - 1; i > 0; i--) std::swap(items[i], items[below(rng, i + 1)]);
@@ -239,6 +237,8 @@ czf::Profile profile_random(czf::Rng& rng) {
   }
 }
 
+int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
+
 czf::Bits random_info(const czf::Profile& profile, czf::Rng& rng) {
   czf::Bits info(profile.k());
   for (auto& bit : info) bit = static_cast<uint8_t>(rng.bit());
@@ -263,6 +263,22 @@ czf::Llrs noiseless_codeword(const czf::Profile& profile, int magnitude, czf::Rn
   czf::Bits codeword = czf::encode(profile, random_info(profile, rng));
   czf::Llrs llr(codeword.size());
   for (size_t v = 0; v < codeword.size(); v++) llr[v] = codeword[v] ? -magnitude : magnitude;
+  return llr;
+}
+
+// Flip a few bits in up to max_columns - 1 column blocks of a noiseless codeword
+czf::Llrs column_error_codeword(const czf::Profile& profile, int max_columns, czf::Rng& rng) {
+  int magnitude = 2 + below(rng, 14);
+  czf::Llrs llr = noiseless_codeword(profile, magnitude, rng);
+  int columns = below(rng, max_columns);
+  for (int c = 0; c < columns; c++) {
+    int column = below(rng, profile.nb);
+    int flips = 1 + below(rng, 3);
+    for (int f = 0; f < flips; f++) {
+      int v = column * profile.z + below(rng, profile.z);
+      llr[v] = llr[v] > 0 ? -(1 + below(rng, magnitude)) : 1 + below(rng, magnitude);
+    }
+  }
   return llr;
 }
 

@@ -28,10 +28,12 @@ czf::Profile profile_col_weight_8(czf::Rng& rng);
 czf::Profile profile_random(czf::Rng& rng);
 
 // Stimulus
+int below(czf::Rng& rng, int limit);
 czf::Bits random_info(const czf::Profile& profile, czf::Rng& rng);
 czf::Llrs clamp_llrs(czf::Llrs llr);
 czf::Llrs awgn_codeword(const czf::Profile& profile, double ebn0_db, czf::Rng& rng);
 czf::Llrs noiseless_codeword(const czf::Profile& profile, int magnitude, czf::Rng& rng);
+czf::Llrs column_error_codeword(const czf::Profile& profile, int max_columns, czf::Rng& rng);
 czf::Llrs noise_llrs(const czf::Profile& profile, czf::Rng& rng);
 
 // Early stop point of a decode, from a second implementation of the layered decoder

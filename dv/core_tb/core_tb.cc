@@ -31,8 +31,6 @@ std::string join(const std::vector<long>& values) {
   return out.str();
 }
 
-int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
-
 // Sum of the layer widths, the largest lane share of each layer
 int width_total(const czf::Profile& profile) {
   int total = 0;
@@ -343,17 +341,7 @@ void Suite::case_early_stop_16_layers() {
     int attempts = 0;
     int positions = 0;
     for (; attempts < 20000 && positions < profile.mb; attempts++) {
-      int magnitude = 2 + below(rng, 14);
-      czf::Llrs llr = noiseless_codeword(profile, magnitude, rng);
-      int columns = below(rng, 5);
-      for (int c = 0; c < columns; c++) {
-        int column = below(rng, profile.nb);
-        int flips = 1 + below(rng, 3);
-        for (int f = 0; f < flips; f++) {
-          int v = column * profile.z + below(rng, profile.z);
-          llr[v] = llr[v] > 0 ? -(1 + below(rng, magnitude)) : 1 + below(rng, magnitude);
-        }
-      }
+      czf::Llrs llr = column_error_codeword(profile, 5, rng);
       czf::DecodeResult result = czf::decode(profile, llr);
       if (result.stop_position < 0 || !found[result.stop_position].empty()) continue;
       found[result.stop_position] = llr;
@@ -396,17 +384,7 @@ void Suite::case_early_stop() {
 
     // Errors in a few columns move the stop point
     for (; attempts < 6000 && missing(); attempts++) {
-      int magnitude = 2 + below(rng, 14);
-      czf::Llrs llr = noiseless_codeword(profile, magnitude, rng);
-      int columns = below(rng, 4);
-      for (int c = 0; c < columns; c++) {
-        int column = below(rng, profile.nb);
-        int flips = 1 + below(rng, 3);
-        for (int f = 0; f < flips; f++) {
-          int v = column * profile.z + below(rng, profile.z);
-          llr[v] = llr[v] > 0 ? -(1 + below(rng, magnitude)) : 1 + below(rng, magnitude);
-        }
-      }
+      czf::Llrs llr = column_error_codeword(profile, 4, rng);
       czf::DecodeResult result = czf::decode(profile, llr);
       if (result.stop_position < 0) continue;
       auto& list = found[result.stop_position];
