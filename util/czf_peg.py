@@ -657,56 +657,50 @@ def value_lines(indent, values, width, per_line):
     return lines
 
 
+def code_fields(code, offset):
+    """Constants and tables of both outputs, in file order. A table entry holds its comment,
+    name, values and RTL bit width."""
+    sizes = [("Z", Z), ("MB", MB), ("NB", NB), ("ITER_LIMIT", ITER_LIMIT), ("OFFSET", offset)]
+    timing = [("CYCLES_PER_ITER", code["cycles"]), ("ENTRIES", ENTRIES)]
+    tables = [
+        ("Processing position to base row", "ORDER", code["order_table"], 4),
+        ("Row weight per base row", "WEIGHT", code["weight_table"], 6),
+        ("Entries by base row, each row in issue order", "ROW", code["rows"], 4),
+        (None, "COLUMN", code["columns"], 6),
+        (None, "SHIFT", code["shifts"], 9),
+    ]
+    return sizes, timing, tables
+
+
+TIMING_NOTE = "Modelled core cycles per iteration, layer hazards included"
+
+
+def header_lines(offset):
+    return ["// Default code tables", "//"] + [f"// {line}" for line in generation_note(offset)]
+
+
 def rtl_text(code, offset):
     """Lay the package out exactly as verible-verilog-format would."""
-
-    def table(comment, kind, name, values, width):
-        block = [""]
+    sizes, timing, tables = code_fields(code, offset)
+    lines = header_lines(offset)
+    lines += ["", "package czf_default_code_pkg;", ""]
+    lines += [f"  localparam int unsigned DEFAULT_{name} = {value};" for name, value in sizes]
+    lines += ["", f"  // {TIMING_NOTE}"]
+    lines += [f"  localparam int unsigned DEFAULT_{name} = {value};" for name, value in timing]
+    for comment, name, values, width in tables:
+        lines.append("")
         if comment:
-            block.append(f"  // {comment}")
-        block.append(f"  localparam logic {kind} {name}[{len(values)}] = '{{")
-        block += value_lines("      ", values, width, 1)
-        block.append("  };")
-        return block
-
-    lines = ["// Default code tables", "//"]
-    lines += [f"// {line}" for line in generation_note(offset)]
-    lines += [
-        "",
-        "package czf_default_code_pkg;",
-        "",
-        f"  localparam int unsigned DEFAULT_Z = {Z};",
-        f"  localparam int unsigned DEFAULT_MB = {MB};",
-        f"  localparam int unsigned DEFAULT_NB = {NB};",
-        f"  localparam int unsigned DEFAULT_ITER_LIMIT = {ITER_LIMIT};",
-        f"  localparam int unsigned DEFAULT_OFFSET = {offset};",
-        "",
-        "  // Modelled core cycles per iteration, layer hazards included",
-        f"  localparam int unsigned DEFAULT_CYCLES_PER_ITER = {code['cycles']};",
-        f"  localparam int unsigned DEFAULT_ENTRIES = {ENTRIES};",
-    ]
-    lines += table("Processing position to base row", "[3:0]", "DEFAULT_ORDER", code["order_table"], 4)
-    lines += table("Row weight per base row", "[5:0]", "DEFAULT_WEIGHT", code["weight_table"], 6)
-    lines += table("Entries by base row, each row in issue order", "[3:0]", "DEFAULT_ROW",
-                   code["rows"], 4)
-    lines += table(None, "[5:0]", "DEFAULT_COLUMN", code["columns"], 6)
-    lines += table(None, "[8:0]", "DEFAULT_SHIFT", code["shifts"], 9)
+            lines.append(f"  // {comment}")
+        lines.append(f"  localparam logic [{width - 1}:0] DEFAULT_{name}[{len(values)}] = '{{")
+        lines += value_lines("      ", values, width, 1)
+        lines.append("  };")
     lines += ["", "endpackage", ""]
     return "\n".join(lines)
 
 
 def model_text(code, offset):
-    def table(comment, kind, name, values, per_line):
-        block = [""]
-        if comment:
-            block.append(f"// {comment}")
-        block.append(f"inline constexpr std::array<{kind}, {len(values)}> {name} = {{")
-        block += value_lines("    ", values, 0, per_line)
-        block.append("};")
-        return block
-
-    lines = ["// Default code tables", "//"]
-    lines += [f"// {line}" for line in generation_note(offset)]
+    sizes, timing, tables = code_fields(code, offset)
+    lines = header_lines(offset)
     lines += [
         "",
         "#ifndef CZF_DEFAULT_CODE_H",
@@ -717,22 +711,18 @@ def model_text(code, offset):
         "",
         "namespace czf::default_code {",
         "",
-        f"inline constexpr unsigned Z = {Z};",
-        f"inline constexpr unsigned MB = {MB};",
-        f"inline constexpr unsigned NB = {NB};",
-        f"inline constexpr unsigned ITER_LIMIT = {ITER_LIMIT};",
-        f"inline constexpr unsigned OFFSET = {offset};",
-        "",
-        "// Modelled core cycles per iteration, layer hazards included",
-        f"inline constexpr unsigned CYCLES_PER_ITER = {code['cycles']};",
-        f"inline constexpr unsigned ENTRIES = {ENTRIES};",
     ]
-    lines += table("Processing position to base row", "std::uint8_t", "ORDER", code["order_table"], 16)
-    lines += table("Row weight per base row", "std::uint8_t", "WEIGHT", code["weight_table"], 16)
-    lines += table("Entries by base row, each row in issue order", "std::uint8_t", "ROW",
-                   code["rows"], 16)
-    lines += table(None, "std::uint8_t", "COLUMN", code["columns"], 16)
-    lines += table(None, "std::uint16_t", "SHIFT", code["shifts"], 16)
+    lines += [f"inline constexpr unsigned {name} = {value};" for name, value in sizes]
+    lines += ["", f"// {TIMING_NOTE}"]
+    lines += [f"inline constexpr unsigned {name} = {value};" for name, value in timing]
+    for comment, name, values, width in tables:
+        kind = "std::uint8_t" if width <= 8 else "std::uint16_t"
+        lines.append("")
+        if comment:
+            lines.append(f"// {comment}")
+        lines.append(f"inline constexpr std::array<{kind}, {len(values)}> {name} = {{")
+        lines += value_lines("    ", values, 0, 16)
+        lines.append("};")
     lines += ["", "}  // namespace czf::default_code", "", "#endif  // CZF_DEFAULT_CODE_H", ""]
     return "\n".join(lines)
 
