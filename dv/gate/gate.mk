@@ -38,10 +38,10 @@ $(GATE_NETLIST): $(GATE_RTL) $(GATE_DIR)/synth.tcl
 	@grep -E '^ +[0-9]+ +cells$$' $(@D)/cells.txt | tail -1 | sed 's/^ */gate: netlist cells /'
 
 # Start the netlist from X in Icarus and check the control outputs after reset
-gate-reset: $(GATE_NETLIST) $(GATE_DIR)/gate_reset_tb.v
+gate-reset: $(GATE_NETLIST) $(GATE_DIR)/gate_reset_tb.v $(GATE_DIR)/gate_reset_checks.vh
 	@mkdir -p $(GATE_OUT)/reset
 	@echo "gate: compiling the netlist in Icarus"
-	$(GATE_WRAP) iverilog -g2012 -D SYNTHESIS -s gate_reset_tb -o $(GATE_OUT)/reset/sim \
+	$(GATE_WRAP) iverilog -g2012 -D SYNTHESIS -I $(GATE_DIR) -s gate_reset_tb -o $(GATE_OUT)/reset/sim \
 	  $(GATE_DIR)/gate_reset_tb.v $(GATE_NETLIST) $(GATE_RAM)
 	@echo "gate: running the reset check"
 	$(GATE_WRAP) vvp -n $(GATE_OUT)/reset/sim | tee $(GATE_OUT)/reset/run.log
@@ -120,10 +120,10 @@ gate-units: $(GATE_UNITS_TB_BIN) gate-units-reset
 GATE_REGS_NETLISTS = $(foreach unit,czf_reset_sync czf_regs czf_profile,$(GATE_UNITS_OUT)/$(unit)/netlist.v)
 
 .PHONY: gate-units-reset
-gate-units-reset: $(GATE_REGS_NETLISTS) $(GATE_DIR)/gate_regs_reset_tb.v
+gate-units-reset: $(GATE_REGS_NETLISTS) $(GATE_DIR)/gate_regs_reset_tb.v $(GATE_DIR)/gate_reset_checks.vh
 	@mkdir -p $(GATE_OUT)/regs_reset
 	@echo "gate: compiling the register and profile netlists in Icarus"
-	iverilog -g2012 -D SYNTHESIS -s gate_regs_reset_tb -o $(GATE_OUT)/regs_reset/sim \
+	iverilog -g2012 -D SYNTHESIS -I $(GATE_DIR) -s gate_regs_reset_tb -o $(GATE_OUT)/regs_reset/sim \
 	  $(GATE_DIR)/gate_regs_reset_tb.v $(GATE_REGS_NETLISTS) $(GATE_RAM)
 	@echo "gate: running the APB reset check"
 	vvp -n $(GATE_OUT)/regs_reset/sim | tee $(GATE_OUT)/regs_reset/run.log

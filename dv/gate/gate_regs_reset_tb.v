@@ -4,14 +4,6 @@
 
 module gate_regs_reset_tb;
 
-  localparam integer ResetCycles = 8;
-  localparam integer IdleCycles = 1000;
-  localparam integer ApbTimeout = 100;
-  localparam [31:0] IdValue = 32'h435A4601;
-  localparam [31:0] StatusAfterReset = 32'h00060098;
-  localparam [15:0] IdAddress = 16'h0000;
-  localparam [15:0] StatusAddress = 16'h000C;
-
   // Idle core status of both cores: input buffer free, idle, tag 0
   localparam [13:0] CoresIdle = {2{7'b1100000}};
 
@@ -31,11 +23,7 @@ module gate_regs_reset_tb;
   wire [35:0] prof_rsp;
   wire [80:0] prof_state;
 
-  integer errors = 0;
-  integer checked_cycles = 0;
-  integer cycle = 0;
-  reg checking = 1'b0;
-  reg [31:0] read_data;
+`include "gate_reset_checks.vh"
 
   czf_reset_sync u_reset_sync (
       .clk(clk),
@@ -104,62 +92,9 @@ module gate_regs_reset_tb;
     end
   end
 
-  task check_known(input [8*24-1:0] name, input value);
-    begin
-      if (value !== 1'b0 && value !== 1'b1) begin
-        errors = errors + 1;
-        if (errors <= 20) $display("gate: FAIL %0s is %b %0d cycles after reset release", name, value, cycle);
-      end
-    end
-  endtask
-
-  // Read one register, waiting for pready
-  task expect_register(input [15:0] address, input [31:0] expected);
-    integer waited;
-    begin
-      @(posedge clk);
-      psel <= 1'b1;
-      paddr <= address;
-      @(posedge clk);
-      penable <= 1'b1;
-      waited = 0;
-      @(negedge clk);
-      while (pready !== 1'b1 && waited < ApbTimeout) begin
-        @(negedge clk);
-        waited = waited + 1;
-      end
-      read_data = prdata;
-      if (pready !== 1'b1 || pslverr !== 1'b0 || read_data !== expected) begin
-        errors = errors + 1;
-        $display("gate: FAIL register 0x%04h read %h (pready %b, pslverr %b), expected %h", address, read_data,
-                 pready, pslverr, expected);
-      end else begin
-        $display("gate: register 0x%04h reads %h as specified", address, read_data);
-      end
-      @(posedge clk);
-      psel <= 1'b0;
-      penable <= 1'b0;
-    end
-  endtask
-
   initial begin
-    // Hold reset from an all-X start
-    $display("gate: holding rst_n low for %0d cycles from an X start", ResetCycles);
-    repeat (ResetCycles) @(posedge clk);
-
-    // Release reset and watch the idle APB side
-    @(negedge clk);
-    rst_n = 1'b1;
-    cycle = 0;
-    checking = 1'b1;
-    $display("gate: reset released, checking pready, pslverr and irq for %0d idle cycles", IdleCycles);
-    repeat (IdleCycles) @(posedge clk);
-
-    // Read the identity and status registers
-    $display("gate: reading ID and STATUS");
-    expect_register(IdAddress, IdValue);
-    expect_register(StatusAddress, StatusAfterReset);
-    repeat (20) @(posedge clk);
+    reset_from_x("pready, pslverr and irq");
+    read_id_and_status();
 
     $display("gate: %0d cycles checked", checked_cycles);
     if (errors == 0) $display("gate: APB reset check PASS");
