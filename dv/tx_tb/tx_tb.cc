@@ -61,6 +61,47 @@ Result finish(Bench& bench, Result result) {
   return result;
 }
 
+// Prefix a failure with the step that produced it
+Result finish_step(Bench& bench, const std::string& step) {
+  Result outcome = finish(bench, Result());
+  if (!outcome.pass) outcome.detail = step + ": " + outcome.detail;
+  return outcome;
+}
+
+// Stop or switch to a second profile a given number of cycles after the last
+// whole line beat of a source that runs dry
+struct DryStep {
+  const czf::Profile& profile;
+  const czf::Profile& second;
+  const czf::FramerSettings& framer;
+  int superframes;
+  int delay;
+  bool switching;
+};
+
+Result run_dry_step(const std::string& seed, const DryStep& dry, const std::string& step) {
+  const long superframe_payload = 8L * dry.profile.k() - dry.framer.aw_len;
+  const long beats = (dry.superframes * superframe_payload + txtb::kLineW - 1) / txtb::kLineW;
+  const long whole_bits = dry.superframes * 8L * dry.profile.n() / txtb::kLineW * txtb::kLineW;
+  auto bench = start_bench(seed, dry.profile, dry.framer);
+  bench->offer_limit = beats;
+  bench->enable();
+  while (bench->line_bits() < whole_bits && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+  for (int i = 0; i < dry.delay; i++) bench->step();
+
+  // Switch, or stop and enable again
+  if (dry.switching) {
+    bench->load_profile(dry.second);
+  } else {
+    bench->stop(2000);
+  }
+  bench->offer_limit = -1;
+  if (!dry.switching) bench->enable();
+  bench->run_superframes(2, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish_step(*bench, step);
+}
+
 // Plain run of a few superframes, then a stop
 Result run_profile(const std::string& seed, const czf::Profile& profile, const czf::FramerSettings& framer,
                    long superframes, double offer, double ready) {
@@ -327,11 +368,6 @@ Result case_dry_source() {
   Result result;
   if (!valid_or_fail(profile, &result) || !valid_or_fail(second, &result)) return result;
   czf::FramerSettings framer = txtb::framer_settings(64, rng);
-  auto fail_with = [&](Bench& bench, const std::string& step) {
-    Result outcome = finish(bench, Result());
-    if (!outcome.pass) outcome.detail = step + ": " + outcome.detail;
-    return outcome;
-  };
 
   // Enable with no payload at all, stop, then run normally
   {
@@ -347,34 +383,18 @@ Result case_dry_source() {
     bench->enable();
     bench->run_superframes(2, kWatchdog);
     bench->stop(kWatchdog);
-    Result outcome = fail_with(*bench, "no payload");
+    Result outcome = finish_step(*bench, "no payload");
     if (!outcome.pass) return outcome;
   }
 
   // Payload for two superframes only, then a stop or a switch at 0 to 15
   // cycles after the last whole line beat of the second superframe
-  const long superframe_payload = 8L * profile.k() - framer.aw_len;
-  const long beats = (2 * superframe_payload + txtb::kLineW - 1) / txtb::kLineW;
-  const long whole_bits = 2L * 8 * profile.n() / txtb::kLineW * txtb::kLineW;
   for (int switching = 0; switching < 2; switching++) {
     for (int delay = 0; delay < 16; delay++) {
       std::string step = std::string(switching ? "switch" : "stop") + " " + std::to_string(delay) +
                          " cycles after the last whole beat";
-      auto bench = start_bench("seed_tx_dry_source", profile, framer);
-      bench->offer_limit = beats;
-      bench->enable();
-      while (bench->line_bits() < whole_bits && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
-      for (int i = 0; i < delay; i++) bench->step();
-      if (switching) {
-        bench->load_profile(second);
-      } else {
-        bench->stop(2000);
-      }
-      bench->offer_limit = -1;
-      if (!switching) bench->enable();
-      bench->run_superframes(2, kWatchdog);
-      bench->stop(kWatchdog);
-      Result outcome = fail_with(*bench, step);
+      DryStep dry{profile, second, framer, 2, delay, switching != 0};
+      Result outcome = run_dry_step("seed_tx_dry_source", dry, step);
       if (!outcome.pass) return outcome;
     }
   }
@@ -614,33 +634,14 @@ Result case_short_dry_source() {
   // An alignment word of 32 bits gives 512 payload bits per superframe, so the
   // source runs dry exactly at a superframe end and no later superframe starts
   czf::FramerSettings framer = txtb::framer_settings(32, rng);
-  const long superframe_payload = 8L * profile.k() - framer.aw_len;
   for (int superframes = 1; superframes <= 3; superframes++) {
-    const long beats = (superframes * superframe_payload + txtb::kLineW - 1) / txtb::kLineW;
-    const long whole_bits = superframes * 8L * profile.n() / txtb::kLineW * txtb::kLineW;
     for (int switching = 0; switching < 2; switching++) {
       for (int delay = 0; delay < 12; delay++) {
         std::string step = std::to_string(superframes) + " superframes, " + (switching ? "switch " : "stop ") +
                            std::to_string(delay) + " cycles after the last whole beat";
-        auto bench = start_bench("seed_tx_short_dry_source", profile, framer);
-        bench->offer_limit = beats;
-        bench->enable();
-        while (bench->line_bits() < whole_bits && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
-        for (int i = 0; i < delay; i++) bench->step();
-        if (switching) {
-          bench->load_profile(second);
-        } else {
-          bench->stop(2000);
-        }
-        bench->offer_limit = -1;
-        if (!switching) bench->enable();
-        bench->run_superframes(2, kWatchdog);
-        bench->stop(kWatchdog);
-        Result outcome = finish(*bench, Result());
-        if (!outcome.pass) {
-          outcome.detail = step + ": " + outcome.detail;
-          return outcome;
-        }
+        DryStep dry{profile, second, framer, superframes, delay, switching != 0};
+        Result outcome = run_dry_step("seed_tx_short_dry_source", dry, step);
+        if (!outcome.pass) return outcome;
       }
     }
   }
@@ -684,6 +685,55 @@ const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false}
                                                      {20, 5, 12, 4, false, false},
                                                      {48, 5, 21, 8, false, false}};
 
+using CaseList = std::vector<std::pair<std::string, std::function<Result()>>>;
+
+// Sizes that differ between the full-size and the layout build
+struct BuildSet {
+  int z_max;
+  int switch_z;
+  int reset_z;
+  const std::vector<Size>& sizes;
+  const std::vector<ProfileShape>& event_shapes;
+  const std::vector<ProfileShape>& start_shapes;
+};
+
+void add_cases(CaseList& cases, const CaseList& more) { cases.insert(cases.end(), more.begin(), more.end()); }
+
+// Add the cases from the alignment lengths to the random events
+void add_event_cases(CaseList& cases, const BuildSet& set) {
+  add_cases(cases, {
+                       {"aw_len_32", [] { return case_aw_len(32); }},
+                       {"aw_len_128", [] { return case_aw_len(128); }},
+                       {"row_weight_32", case_row_weight_32},
+                       {"sizes", [set] { return case_sizes(set.sizes); }},
+                       {"switch", [set] { return case_switch(set.switch_z); }},
+                       {"disable", case_disable},
+                       {"dry_source", case_dry_source},
+                       {"reset", [set] { return case_reset(set.reset_z); }},
+                       {"random_sizes", [set] { return case_random_sizes(set.z_max, 48); }},
+                       {"random_rates", [set] { return case_random_rates(set.z_max, 24); }},
+                       {"random_events_a",
+                        [set] { return case_random_events("seed_tx_random_events_a", set.event_shapes, 100); }},
+                       {"random_events_b",
+                        [set] { return case_random_events("seed_tx_random_events_b", set.event_shapes, 100); }},
+                       {"random_events_c",
+                        [set] { return case_random_events("seed_tx_random_events_c", set.event_shapes, 100); }},
+                   });
+}
+
+// Add the short codeword cases and the start rate
+void add_short_cases(CaseList& cases, const BuildSet& set) {
+  add_cases(cases, {
+                       {"short_sizes", case_short_sizes},
+                       {"short_switch", case_short_switch},
+                       {"short_dry_source", case_short_dry_source},
+                       {"random_short", [] { return case_random_short(32); }},
+                       {"random_events_short",
+                        [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
+                       {"start_rate", [set] { return case_start_rate(set.start_shapes); }},
+                   });
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
@@ -705,7 +755,11 @@ int main(int argc, char** argv) {
   const std::string& suite = g_suite;
   std::printf("%s: Z_MAX %d\n", suite.c_str(), z_max);
 
-  std::vector<std::pair<std::string, std::function<Result()>>> cases;
+  const BuildSet set = layout ? BuildSet{z_max, 48, 50, kSizesLayout, kEventShapesLayout, kStartShapesLayout}
+                               : BuildSet{z_max, 100, 100, kSizesFull, kEventShapesFull, kStartShapesFull};
+
+  // Collect the cases in run order
+  CaseList cases;
   if (!layout) {
     cases = {
         {"default_code", case_default_code},
@@ -728,57 +782,26 @@ int main(int argc, char** argv) {
         {"z17_n255_rate", [] { return case_rate(17, 4, 15, "_n255"); }},
         {"z17_n255_mb7_rate", [] { return case_rate(17, 7, 15, "_n255_mb7"); }},
         {"z32_n256_rate", [] { return case_rate(32, 4, 8, "_n256"); }},
-        {"aw_len_32", [] { return case_aw_len(32); }},
-        {"aw_len_128", [] { return case_aw_len(128); }},
-        {"row_weight_32", case_row_weight_32},
-        {"sizes", [] { return case_sizes(kSizesFull); }},
-        {"switch", [] { return case_switch(100); }},
-        {"disable", case_disable},
-        {"dry_source", case_dry_source},
-        {"reset", [] { return case_reset(100); }},
-        {"random_sizes", [] { return case_random_sizes(256, 48); }},
-        {"random_rates", [] { return case_random_rates(256, 24); }},
-        {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesFull, 100); }},
-        {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesFull, 100); }},
-        {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesFull, 100); }},
-        {"fixed_n128_rate", case_fixed_n128},
-        {"short_sizes", case_short_sizes},
-        {"short_switch", case_short_switch},
-        {"short_dry_source", case_short_dry_source},
-        {"random_short", [] { return case_random_short(32); }},
-        {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
-        {"start_rate", [] { return case_start_rate(kStartShapesFull); }},
     };
   } else {
     cases = {
         {"z17_shift16_rate", case_z17_shift16},
         {"z64_rate", [] { return case_rate(64, 6, 30); }},
         {"z36_rate", [] { return case_rate(36, 8, 24); }},
-        {"aw_len_32", [] { return case_aw_len(32); }},
-        {"aw_len_128", [] { return case_aw_len(128); }},
-        {"row_weight_32", case_row_weight_32},
-        {"sizes", [] { return case_sizes(kSizesLayout); }},
-        {"switch", [] { return case_switch(48); }},
-        {"disable", case_disable},
-        {"dry_source", case_dry_source},
-        {"reset", [] { return case_reset(50); }},
-        {"random_sizes", [] { return case_random_sizes(64, 48); }},
-        {"random_rates", [] { return case_random_rates(64, 24); }},
-        {"random_events_a", [] { return case_random_events("seed_tx_random_events_a", kEventShapesLayout, 100); }},
-        {"random_events_b", [] { return case_random_events("seed_tx_random_events_b", kEventShapesLayout, 100); }},
-        {"random_events_c", [] { return case_random_events("seed_tx_random_events_c", kEventShapesLayout, 100); }},
-        {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},
-        {"z17_n136_rate", [] { return case_rate(17, 4, 8, "_n136"); }},
-        {"z24_n192_rate", [] { return case_rate(24, 4, 8, "_n192"); }},
-        {"z17_n255_rate", [] { return case_rate(17, 4, 15, "_n255"); }},
-        {"short_sizes", case_short_sizes},
-        {"short_switch", case_short_switch},
-        {"short_dry_source", case_short_dry_source},
-        {"random_short", [] { return case_random_short(32); }},
-        {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
-        {"start_rate", [] { return case_start_rate(kStartShapesLayout); }},
     };
   }
+  add_event_cases(cases, set);
+  if (!layout) {
+    cases.push_back({"fixed_n128_rate", case_fixed_n128});
+  } else {
+    add_cases(cases, {
+                         {"z16_n128_rate", [] { return case_rate(16, 4, 8, "_n128"); }},
+                         {"z17_n136_rate", [] { return case_rate(17, 4, 8, "_n136"); }},
+                         {"z24_n192_rate", [] { return case_rate(24, 4, 8, "_n192"); }},
+                         {"z17_n255_rate", [] { return case_rate(17, 4, 15, "_n255"); }},
+                     });
+  }
+  add_short_cases(cases, set);
 
   // Run only the cases named by +case= arguments, when there are any
   std::vector<std::string> only;
