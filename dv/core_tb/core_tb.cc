@@ -31,6 +31,13 @@ std::string join(const std::vector<long>& values) {
   return out.str();
 }
 
+// Write a codeword in one burst, then commit and release it without delay
+void without_delays(Job& job) {
+  job.write = WritePattern::kBurst;
+  job.commit_delay = 0;
+  job.release_delay = 0;
+}
+
 // Sum of the layer widths, the largest lane share of each layer
 int width_total(const czf::Profile& profile) {
   int total = 0;
@@ -404,9 +411,7 @@ void Suite::case_early_stop() {
         Job job = make_job("stop at position " + std::to_string(pick) + " iteration " +
                                std::to_string(found_iteration[pick][round]),
                            profile, found[pick][round], rng);
-        job.write = WritePattern::kBurst;
-        job.commit_delay = 0;
-        job.release_delay = 0;
+        without_delays(job);
         jobs.push_back(job);
       }
     }
@@ -455,9 +460,7 @@ void Suite::case_limit_corrected_late() {
       // Core time of each one alone in the core, for the target at eight iterations
       if (limit == 8) {
         for (auto job : jobs) {
-          job.write = WritePattern::kBurst;
-          job.commit_delay = 0;
-          job.release_delay = 0;
+          without_delays(job);
           std::vector<Job> done = run_jobs(outcome, {job});
           if (done.empty() || done[0].lost || !done[0].errors.empty()) continue;
           if (!done[0].idle_at_commit) outcome.fail("core was not idle at the commit of a timed codeword");
@@ -537,9 +540,7 @@ void Suite::case_check_beside_next_decode() {
       for (int i = 0; i < 8; i++) {
         czf::Llrs llr = i % 2 ? noiseless_codeword(profile, 8, rng) : noise_llrs(profile, rng);
         Job job = make_job("beside #" + std::to_string(i), profile, llr, rng);
-        job.write = WritePattern::kBurst;
-        job.commit_delay = 0;
-        job.release_delay = 0;
+        without_delays(job);
         jobs.push_back(job);
       }
       std::vector<Job> done = run_jobs(outcome, jobs);
@@ -584,9 +585,7 @@ void Suite::case_check_short_unload_back_to_back() {
       for (size_t i = 0; i < 2 * late.size(); i++) {
         czf::Llrs llr = i % 2 ? late[i / 2] : noise_llrs(profile, rng);
         Job job = make_job("short back to back #" + std::to_string(i), profile, llr, rng);
-        job.write = WritePattern::kBurst;
-        job.commit_delay = 0;
-        job.release_delay = 0;
+        without_delays(job);
         jobs.push_back(job);
       }
       std::vector<Job> done = run_jobs(outcome, jobs);
@@ -823,9 +822,7 @@ void Suite::case_targets() {
     for (int i = 0; i < 4; i++) {
       czf::Llrs llr = i % 2 ? noise_llrs(profile, rng) : awgn_codeword(profile, 0.5, rng);
       Job job = make_job("full iterations #" + std::to_string(i), profile, llr, rng);
-      job.write = WritePattern::kBurst;
-      job.commit_delay = 0;
-      job.release_delay = 0;
+      without_delays(job);
       if (job.expect.iterations != profile.iter_limit) {
         outcome.fail("input did not run to the limit under the model");
         continue;
