@@ -6,6 +6,7 @@
 #include <cstdlib>
 #include <cstring>
 #include <deque>
+#include <memory>
 #include <string>
 
 #include "framer_bench.h"
@@ -43,6 +44,46 @@ czf::FramerSettings settings(int aw_len, int tolerance, int presync, int loss, u
     for (auto& bit : framer.aw) bit = static_cast<uint8_t>(rng.bit());
   }
   return framer;
+}
+
+// Configure, then start a line of random seed at a random bit offset below max_skip
+std::unique_ptr<Line> start_random_line(Bench& bench, const czf::Profile& profile, const czf::FramerSettings& framer,
+                                        czf::Rng& rng, int max_skip) {
+  bench.configure(profile, framer);
+  auto line = std::make_unique<Line>(profile, framer, rng.next());
+  line->skip_bits(static_cast<int>(rng.next() % max_skip));
+  bench.set_stall(0.3);
+  bench.start(line.get());
+  return line;
+}
+
+// Drop the enable, which must turn the framer off in one cycle and leave it idle 20 cycles later
+bool disable_now(Bench& bench) {
+  bench.dut()->rx_enable = 0;
+  bench.tick();
+  bool off = bench.dut()->rx_state == kOff;
+  bench.run(20);
+  return off && bench.dut()->rx_idle;
+}
+
+// Start the same line again, lock from scratch and stop
+bool relock_from_scratch(Bench& bench, Line& line) {
+  bench.start(&line);
+  bool relock = bench.run_until([&] { return bench.model_superframes() >= 2; }, 40000) && bench.drain();
+  return bench.stop() && relock;
+}
+
+// Compare the lock and loss counts with the model's, and fail the case on a difference or when
+// the model's counts are not the ones the case needs
+bool counts_match(Bench& bench, bool wanted) {
+  long locks = bench.model()->lock_count();
+  long losses = bench.model()->loss_count();
+  bool counts = bench.rtl_locks() == locks && bench.rtl_losses() == losses && wanted;
+  if (!counts) {
+    bench.fail("locks " + std::to_string(bench.rtl_locks()) + "/" + std::to_string(locks) + ", losses " +
+               std::to_string(bench.rtl_losses()) + "/" + std::to_string(losses));
+  }
+  return counts;
 }
 
 // Lock from every bit offset, with the word straddling the beat boundary at the high offsets
@@ -111,11 +152,7 @@ void case_stress(Bench& bench, Tally& tally) {
   ok = ok && bench.drain();
   long locks = bench.model()->lock_count();
   long losses = bench.model()->loss_count();
-  bool counts = bench.rtl_locks() == locks && bench.rtl_losses() == losses && losses >= 3;
-  if (!counts) {
-    bench.fail("locks " + std::to_string(bench.rtl_locks()) + "/" + std::to_string(locks) + ", losses " +
-               std::to_string(bench.rtl_losses()) + "/" + std::to_string(losses));
-  }
+  bool counts = counts_match(bench, losses >= 3);
   long delivered = bench.delivered();
   ok = bench.stop() && ok;
   bench.set_stall(0);
@@ -140,11 +177,7 @@ void case_loss(Bench& bench, Tally& tally) {
   ok = ok && bench.drain();
   long locks = bench.model()->lock_count();
   long losses = bench.model()->loss_count();
-  bool counts = bench.rtl_locks() == locks && bench.rtl_losses() == losses && losses == 1 && locks >= 2;
-  if (!counts) {
-    bench.fail("locks " + std::to_string(bench.rtl_locks()) + "/" + std::to_string(locks) + ", losses " +
-               std::to_string(bench.rtl_losses()) + "/" + std::to_string(losses));
-  }
+  bool counts = counts_match(bench, losses == 1 && locks >= 2);
   long delivered = bench.delivered();
   ok = bench.stop() && ok;
   bench.set_stall(0);
@@ -211,11 +244,7 @@ void case_disable(Bench& bench, Tally& tally) {
   czf::Rng rng(seed_of("seed_framer_disable"));
   bool ok = true;
   for (int trial = 0; trial < 20 && ok; trial++) {
-    bench.configure(profile, framer);
-    Line line(profile, framer, rng.next());
-    line.skip_bits(static_cast<int>(rng.next() % 4000));
-    bench.set_stall(0.3);
-    bench.start(&line);
+    auto line = start_random_line(bench, profile, framer, rng, 4000);
     ok = bench.run_until([&] { return bench.dut()->rx_state == kLock; }, 20000);
     bench.run(static_cast<long>(rng.next() % 200));
     // Stop, with every superframe delivered whole and matched
@@ -232,15 +261,8 @@ void case_disable(Bench& bench, Tally& tally) {
   bench.start(&line);
   bench.run(3);
   bool hunting = bench.dut()->rx_state == kHunt;
-  bench.dut()->rx_enable = 0;
-  bench.tick();
-  bool off = bench.dut()->rx_state == kOff;
-  bench.run(20);
-  off = off && bench.dut()->rx_idle && bench.dut()->s_axis_llr_tready;
-  // It starts again from scratch
-  bench.start(&line);
-  bool relock = bench.run_until([&] { return bench.model_superframes() >= 2; }, 40000) && bench.drain();
-  relock = bench.stop() && relock;
+  bool off = disable_now(bench) && bench.dut()->s_axis_llr_tready;
+  bool relock = relock_from_scratch(bench, line);
   report(tally, bench, "disable_hunt", hunting && off && relock, "off in one cycle, idle, then relocked");
 }
 
@@ -255,14 +277,8 @@ void case_presync_exits(Bench& bench, Tally& tally) {
   line.skip_bits(300);
   bench.start(&line);
   bool presync = bench.run_until([&] { return bench.dut()->rx_state == kPresync; }, 20000);
-  bench.dut()->rx_enable = 0;
-  bench.tick();
-  bool off = bench.dut()->rx_state == kOff;
-  bench.run(20);
-  off = off && bench.dut()->rx_idle && bench.rtl_locks() == 0;
-  bench.start(&line);
-  bool relock = bench.run_until([&] { return bench.model_superframes() >= 2; }, 40000) && bench.drain();
-  relock = bench.stop() && relock;
+  bool off = disable_now(bench) && bench.rtl_locks() == 0;
+  bool relock = relock_from_scratch(bench, line);
   report(tally, bench, "disable_presync", presync && off && relock, "off in one cycle from presync, then relocked");
 
   // A hold sends presync back to hunt, and no lock is gained while held
@@ -404,11 +420,7 @@ void case_reset(Bench& bench, Tally& tally) {
   czf::Rng rng(seed_of("seed_framer_reset"));
   bool ok = true;
   for (int trial = 0; trial < 8 && ok; trial++) {
-    bench.configure(profile, framer);
-    Line line(profile, framer, rng.next());
-    line.skip_bits(static_cast<int>(rng.next() % 3000));
-    bench.set_stall(0.3);
-    bench.start(&line);
+    auto line = start_random_line(bench, profile, framer, rng, 3000);
     ok = bench.run_until([&] { return bench.delivered() >= 1; }, 40000);
     bench.run(static_cast<long>(rng.next() % 100));
     bench.pulse_reset(3);
