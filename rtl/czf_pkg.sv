@@ -295,4 +295,22 @@ package czf_pkg;
   localparam int MSG_MAG_MAX = 31;
   localparam int APP_MAX = 127;
 
+  // Alignment word mismatches, counted in 32-bit chunks
+  localparam int unsigned AW_CHUNK_W = 32;
+  localparam int unsigned AW_CHUNKS = AW_MAX / AW_CHUNK_W;
+  localparam int unsigned AW_CHUNK_COUNT_W = $clog2(AW_CHUNK_W + 1);
+
+  // Count the ones of one chunk as an adder tree
+  function automatic logic [AW_CHUNK_COUNT_W-1:0] aw_chunk_ones(input logic [AW_CHUNK_W-1:0] bits);
+    logic [15:0][1:0] pairs;
+    logic [ 7:0][2:0] quads;
+    logic [ 3:0][3:0] octets;
+    logic [ 1:0][4:0] halves;
+    for (int i = 0; i < 16; i++) pairs[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+    for (int i = 0; i < 8; i++) quads[i] = {1'b0, pairs[2*i]} + {1'b0, pairs[2*i+1]};
+    for (int i = 0; i < 4; i++) octets[i] = {1'b0, quads[2*i]} + {1'b0, quads[2*i+1]};
+    for (int i = 0; i < 2; i++) halves[i] = {1'b0, octets[2*i]} + {1'b0, octets[2*i+1]};
+    return {1'b0, halves[0]} + {1'b0, halves[1]};
+  endfunction
+
 endpackage

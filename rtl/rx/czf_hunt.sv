@@ -24,27 +24,11 @@ module czf_hunt
     output logic [       DIST_W-1:0] check_errors
 );
 
-  localparam int unsigned CHUNK_W = 32;
-  localparam int unsigned CHUNKS = AW_MAX / CHUNK_W;
-  localparam int unsigned CHUNK_COUNT_W = $clog2(CHUNK_W + 1);
-
-  logic [OFFSETS-1:0][CHUNKS-1:0][CHUNK_W-1:0] mismatch;
-  logic [OFFSETS-1:0][CHUNKS-1:0][CHUNK_COUNT_W-1:0] chunk_count;
+  logic [OFFSETS-1:0][AW_CHUNKS-1:0][AW_CHUNK_W-1:0] mismatch;
+  logic [OFFSETS-1:0][AW_CHUNKS-1:0][AW_CHUNK_COUNT_W-1:0] chunk_count;
   logic [OFFSETS-1:0][DIST_W-1:0] distance;
   logic [OFFSETS-1:0] match;
   logic [DIST_W-1:0] selected_errors;
-
-  function automatic logic [CHUNK_COUNT_W-1:0] count_ones(input logic [CHUNK_W-1:0] bits);
-    logic [15:0][1:0] pairs;
-    logic [ 7:0][2:0] quads;
-    logic [ 3:0][3:0] octets;
-    logic [ 1:0][4:0] halves;
-    for (int i = 0; i < 16; i++) pairs[i] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
-    for (int i = 0; i < 8; i++) quads[i] = {1'b0, pairs[2*i]} + {1'b0, pairs[2*i+1]};
-    for (int i = 0; i < 4; i++) octets[i] = {1'b0, quads[2*i]} + {1'b0, quads[2*i+1]};
-    for (int i = 0; i < 2; i++) halves[i] = {1'b0, octets[2*i]} + {1'b0, octets[2*i+1]};
-    return {1'b0, halves[0]} + {1'b0, halves[1]};
-  endfunction
 
   // Lowest set bit as a balanced tree
   function automatic logic [LINE_OFFSET_W:0] first_set(input logic [OFFSETS-1:0] bits);
@@ -64,9 +48,9 @@ module czf_hunt
   // Compare every start position with the word
   always_comb begin
     for (int p = 0; p < OFFSETS; p++) begin
-      for (int c = 0; c < CHUNKS; c++) begin
-        mismatch[p][c] = (window[p+c*CHUNK_W+:CHUNK_W] ^ aw_word[c*CHUNK_W+:CHUNK_W])
-            & aw_mask[c*CHUNK_W+:CHUNK_W];
+      for (int c = 0; c < AW_CHUNKS; c++) begin
+        mismatch[p][c] = (window[p+c*AW_CHUNK_W+:AW_CHUNK_W] ^ aw_word[c*AW_CHUNK_W+:AW_CHUNK_W])
+            & aw_mask[c*AW_CHUNK_W+:AW_CHUNK_W];
       end
     end
   end
@@ -75,8 +59,8 @@ module czf_hunt
   always_ff @(posedge clk) begin
     if (advance[0]) begin
       for (int p = 0; p < OFFSETS; p++) begin
-        for (int c = 0; c < CHUNKS; c++) begin
-          chunk_count[p][c] <= count_ones(mismatch[p][c]);
+        for (int c = 0; c < AW_CHUNKS; c++) begin
+          chunk_count[p][c] <= aw_chunk_ones(mismatch[p][c]);
         end
       end
     end
