@@ -1,6 +1,7 @@
 // Register and profile tests
 
 #include <cstdio>
+#include <functional>
 
 #include "Vtop.h"
 #include "tests.h"
@@ -240,93 +241,79 @@ void validation_codes(Bench& b, const Options&) {
     int code;
   };
   std::vector<Case> cases;
-  auto add = [&](const char* name, czf::Profile p, int code) { cases.push_back({name, p, code}); };
   const int kb = base.nb - base.mb;
 
-  czf::Profile p = base;
-  p.z = 15;
-  add("Z 15", p, czf::kBadZ);
-  p = base;
-  p.z = 257;
-  add("Z 257", p, czf::kBadZ);
-  p = base;
-  p.mb = 3;
-  add("mb 3", p, czf::kBadMb);
-  p = base;
-  p.mb = 17;
-  add("mb 17", p, czf::kBadMb);
-  p = base;
-  p.nb = 2 * p.mb - 1;
-  add("nb below 2*mb", p, czf::kBadNb);
-  p = base;
-  p.nb = 65;
-  add("nb 65", p, czf::kBadNb);
-  p = base;
-  p.iter_limit = 0;
-  add("iterations 0", p, czf::kBadIter);
-  p = base;
-  p.iter_limit = 17;
-  add("iterations 17", p, czf::kBadIter);
-  p = base;
-  p.order[1] = p.order[0];
-  add("order repeats a row", p, czf::kBadOrder);
-  p = base;
-  p.weight[1] = 0;
-  add("row weight 0", p, czf::kBadRowWeight);
-  p = base;
-  p.weight[2] = 33;
-  add("row weight 33", p, czf::kBadRowWeight);
-  p = base;
-  for (int e = 0; e < p.weight[0]; ++e)
-    if (p.entry[0][e].column < kb) {
-      p.entry[0][e].shift = p.z;
-      break;
-    }
-  add("shift equal to Z", p, czf::kBadShift);
-  p = base;
-  for (int e = 0; e < p.weight[1]; ++e)
-    if (p.entry[1][e].column < kb) {
-      p.entry[1][e].column = p.nb;
-      break;
-    }
-  add("column nb", p, czf::kBadColumn);
-  p = base;
-  p.entry[0][1].column = p.entry[0][0].column;
-  add("column twice in a row", p, czf::kDupColumn);
-  p = base;
-  {
-    // Drop systematic column 0 from every row
+  // Derive each case from the base profile, or from the tall one where given
+  auto add = [&](const char* name, int code, const std::function<void(czf::Profile&)>& change,
+                 const czf::Profile& from) {
+    czf::Profile p = from;
+    change(p);
+    cases.push_back({name, p, code});
+  };
+  auto add_base = [&](const char* name, int code, const std::function<void(czf::Profile&)>& change) {
+    add(name, code, change, base);
+  };
+
+  add_base("Z 15", czf::kBadZ, [](czf::Profile& p) { p.z = 15; });
+  add_base("Z 257", czf::kBadZ, [](czf::Profile& p) { p.z = 257; });
+  add_base("mb 3", czf::kBadMb, [](czf::Profile& p) { p.mb = 3; });
+  add_base("mb 17", czf::kBadMb, [](czf::Profile& p) { p.mb = 17; });
+  add_base("nb below 2*mb", czf::kBadNb, [](czf::Profile& p) { p.nb = 2 * p.mb - 1; });
+  add_base("nb 65", czf::kBadNb, [](czf::Profile& p) { p.nb = 65; });
+  add_base("iterations 0", czf::kBadIter, [](czf::Profile& p) { p.iter_limit = 0; });
+  add_base("iterations 17", czf::kBadIter, [](czf::Profile& p) { p.iter_limit = 17; });
+  add_base("order repeats a row", czf::kBadOrder, [](czf::Profile& p) { p.order[1] = p.order[0]; });
+  add_base("row weight 0", czf::kBadRowWeight, [](czf::Profile& p) { p.weight[1] = 0; });
+  add_base("row weight 33", czf::kBadRowWeight, [](czf::Profile& p) { p.weight[2] = 33; });
+  add_base("shift equal to Z", czf::kBadShift, [&](czf::Profile& p) {
+    for (int e = 0; e < p.weight[0]; ++e)
+      if (p.entry[0][e].column < kb) {
+        p.entry[0][e].shift = p.z;
+        break;
+      }
+  });
+  add_base("column nb", czf::kBadColumn, [&](czf::Profile& p) {
+    for (int e = 0; e < p.weight[1]; ++e)
+      if (p.entry[1][e].column < kb) {
+        p.entry[1][e].column = p.nb;
+        break;
+      }
+  });
+  add_base("column twice in a row", czf::kDupColumn,
+           [](czf::Profile& p) { p.entry[0][1].column = p.entry[0][0].column; });
+
+  // Drop systematic column 0 from every row
+  add_base("column in no row", czf::kBadColWeight, [](czf::Profile& p) {
     for (int r = 0; r < p.mb; ++r) {
       int w = 0;
       for (int e = 0; e < p.weight[r]; ++e)
         if (p.entry[r][e].column != 0) p.entry[r][w++] = p.entry[r][e];
       p.weight[r] = w;
     }
-  }
-  add("column in no row", p, czf::kBadColWeight);
-  p = tall;
-  {
-    // Put systematic column 0 in nine rows
+  });
+
+  // Put systematic column 0 in nine rows
+  add("column in nine rows", czf::kBadColWeight, [](czf::Profile& p) {
     for (int r = 0; r < 9; ++r) {
       bool has = false;
       for (int e = 0; e < p.weight[r]; ++e) has = has || p.entry[r][e].column == 0;
       if (!has) p.entry[r][p.weight[r]++] = {0, r};
     }
-  }
-  add("column in nine rows", p, czf::kBadColWeight);
-  p = base;
-  for (int r = 0; r < p.mb; ++r)
-    for (int e = 0; e < p.weight[r]; ++e)
-      if (p.entry[r][e].column == kb + 1) p.entry[r][e].shift = 1;
-  add("dual diagonal with shift 1", p, czf::kBadParity);
-  p = base;
-  for (int e = 0; e < p.weight[p.mb - 1]; ++e)
-    if (p.entry[p.mb - 1][e].column == kb) p.entry[p.mb - 1][e].shift = (p.entry[p.mb - 1][e].shift + 1) % p.z;
-  add("parity column shifts a and b", p, czf::kBadParity);
-  p = base;
-  p.iter_limit = 0;
-  p.entry[0][1].column = p.entry[0][0].column;
-  add("iterations 0 and a repeated column", p, czf::kBadIter);
+  }, tall);
+
+  add_base("dual diagonal with shift 1", czf::kBadParity, [&](czf::Profile& p) {
+    for (int r = 0; r < p.mb; ++r)
+      for (int e = 0; e < p.weight[r]; ++e)
+        if (p.entry[r][e].column == kb + 1) p.entry[r][e].shift = 1;
+  });
+  add_base("parity column shifts a and b", czf::kBadParity, [&](czf::Profile& p) {
+    for (int e = 0; e < p.weight[p.mb - 1]; ++e)
+      if (p.entry[p.mb - 1][e].column == kb) p.entry[p.mb - 1][e].shift = (p.entry[p.mb - 1][e].shift + 1) % p.z;
+  });
+  add_base("iterations 0 and a repeated column", czf::kBadIter, [](czf::Profile& p) {
+    p.iter_limit = 0;
+    p.entry[0][1].column = p.entry[0][0].column;
+  });
 
   int slot = 1;
   for (const Case& c : cases) {
