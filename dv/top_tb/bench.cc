@@ -63,6 +63,22 @@ Llrs line_llrs(const Bits& bits, const LineParams& params, double rate, czf::Rng
   return out;
 }
 
+LineParams noiseless() { return LineParams(); }
+
+LineParams awgn(double ebn0_db) {
+  LineParams params;
+  params.kind = LineParams::kAwgn;
+  params.ebn0_db = ebn0_db;
+  return params;
+}
+
+LineParams random_small(int magnitude) {
+  LineParams params;
+  params.kind = LineParams::kRandomSmall;
+  params.magnitude = magnitude;
+  return params;
+}
+
 std::vector<Llrs> to_beats(const Llrs& llr, czf::Rng& rng) {
   std::vector<Llrs> beats;
   for (size_t base = 0; base < llr.size(); base += kLine) {
@@ -74,6 +90,11 @@ std::vector<Llrs> to_beats(const Llrs& llr, czf::Rng& rng) {
     beats.push_back(std::move(beat));
   }
   return beats;
+}
+
+std::vector<Llrs> whole_beats(Llrs llr, long end_bit, czf::Rng& rng) {
+  llr.resize(static_cast<size_t>((end_bit + kLine - 1) / kLine * kLine));
+  return to_beats(llr, rng);
 }
 
 Stream make_stream(const czf::Profile& profile, const czf::FramerSettings& framer, int superframes,
@@ -150,27 +171,42 @@ RegStats reg_stats_of(const czf::Stats& stats) {
   return out;
 }
 
-// Profiles
-
-czf::FramerSettings framer_with_len(int aw_len) {
-  czf::FramerSettings framer = czf::default_framer_settings();
-  framer.aw_len = aw_len;
-  return framer;
+RegStats packet_stats(const czf::Profile& profile, const std::vector<Expected>& packets, size_t first, size_t last) {
+  czf::Stats stats;
+  for (size_t i = first; i < last && i < packets.size(); ++i) {
+    czf::DecodeResult result;
+    result.iterations = packets[i].iterations;
+    result.uncorrectable = packets[i].uncorrectable;
+    result.corrected = packets[i].corrected;
+    stats.add_codeword(profile, result);
+  }
+  return reg_stats_of(stats);
 }
 
-czf::Profile make_profile(int z, int mb, int nb, int column_weight, czf::Rng& rng, int iter_limit) {
-  czf::Profile profile;
-  profile.z = z;
-  profile.mb = mb;
-  profile.nb = nb;
-  profile.iter_limit = iter_limit;
-  profile.offset = czf::kAccuracyOffset;
-  const int kb = nb - mb;
-  std::vector<std::vector<czf::Entry>> rows(mb);
+ModelStream model_stream(const czf::Profile& profile, const czf::FramerSettings& framer,
+                         const std::vector<Llrs>& beats) {
+  czf::RxFramer model(profile, framer);
+  for (const Llrs& beat : beats) model.push_beat(beat);
+  ModelStream out;
+  for (const czf::RxSuperframe& sf : model.delivered()) {
+    expect_superframe(profile, framer.aw_len, sf.llr, static_cast<int>(out.superframes.size()), out.packets,
+                      out.stats);
+    ++out.stats.superframes;
+    out.stats.aw_errors += static_cast<uint64_t>(sf.aw_errors);
+    out.superframes.push_back(sf);
+  }
+  out.stats.lock_losses = static_cast<uint64_t>(model.loss_count());
+  return out;
+}
 
-  // Place the dual-diagonal parity part
-  int a = 1 + static_cast<int>(rng.next() % static_cast<uint64_t>(z - 1));
-  int x = mb / 2;
+// Profiles
+
+namespace {
+
+// Dual-diagonal parity part, with shift a in the first parity column
+void add_parity(std::vector<std::vector<czf::Entry>>& rows, int kb, int a) {
+  const int mb = static_cast<int>(rows.size());
+  const int x = mb / 2;
   rows[0].push_back({kb, a});
   rows[x].push_back({kb, 0});
   rows[mb - 1].push_back({kb, a});
@@ -178,12 +214,54 @@ czf::Profile make_profile(int z, int mb, int nb, int column_weight, czf::Rng& rn
     rows[j].push_back({kb + 1 + j, 0});
     rows[j + 1].push_back({kb + 1 + j, 0});
   }
+}
+
+// Shuffle each row's entries and write them over the profile's rows
+void place_rows(czf::Profile& profile, std::vector<std::vector<czf::Entry>>& rows, czf::Rng& rng) {
+  for (size_t r = 0; r < rows.size(); ++r) {
+    auto& list = rows[r];
+    shuffle(list, rng);
+    profile.weight[r] = static_cast<int>(list.size());
+    for (size_t e = 0; e < 32; ++e) profile.entry[r][e] = e < list.size() ? list[e] : czf::Entry{};
+  }
+}
+
+}  // namespace
+
+std::vector<int> shuffled_indices(int count, czf::Rng& rng) {
+  std::vector<int> indices(count);
+  std::iota(indices.begin(), indices.end(), 0);
+  shuffle(indices, rng);
+  return indices;
+}
+
+czf::FramerSettings framer_with_len(int aw_len) {
+  czf::FramerSettings framer = czf::default_framer_settings();
+  framer.aw_len = aw_len;
+  return framer;
+}
+
+czf::Profile blank_profile(int z, int mb, int nb, int iter_limit) {
+  czf::Profile profile;
+  profile.z = z;
+  profile.mb = mb;
+  profile.nb = nb;
+  profile.iter_limit = iter_limit;
+  profile.offset = czf::kAccuracyOffset;
+  return profile;
+}
+
+czf::Profile make_profile(int z, int mb, int nb, int column_weight, czf::Rng& rng, int iter_limit) {
+  czf::Profile profile = blank_profile(z, mb, nb, iter_limit);
+  const int kb = nb - mb;
+  std::vector<std::vector<czf::Entry>> rows(mb);
+
+  // Place the dual-diagonal parity part
+  add_parity(rows, kb, 1 + static_cast<int>(rng.next() % static_cast<uint64_t>(z - 1)));
 
   // Spread systematic columns over the least loaded rows
   for (int column = 0; column < kb; ++column) {
-    std::vector<int> order(mb);
-    std::iota(order.begin(), order.end(), 0);
-    for (int i = mb - 1; i > 0; --i) std::swap(order[i], order[rng.next() % (i + 1)]);
+    std::vector<int> order = shuffled_indices(mb, rng);
     std::stable_sort(order.begin(), order.end(),
                      [&](int left, int right) { return rows[left].size() < rows[right].size(); });
     for (int w = 0; w < std::min(column_weight, mb); ++w)
@@ -191,15 +269,8 @@ czf::Profile make_profile(int z, int mb, int nb, int column_weight, czf::Rng& rn
   }
 
   // Shuffle entry lists and the processing order
-  for (int r = 0; r < mb; ++r) {
-    auto& list = rows[r];
-    for (int i = static_cast<int>(list.size()) - 1; i > 0; --i) std::swap(list[i], list[rng.next() % (i + 1)]);
-    profile.weight[r] = static_cast<int>(list.size());
-    for (size_t e = 0; e < list.size() && e < 32; ++e) profile.entry[r][e] = list[e];
-  }
-  std::vector<int> order(mb);
-  std::iota(order.begin(), order.end(), 0);
-  for (int i = mb - 1; i > 0; --i) std::swap(order[i], order[rng.next() % (i + 1)]);
+  place_rows(profile, rows, rng);
+  std::vector<int> order = shuffled_indices(mb, rng);
   for (int i = 0; i < mb; ++i) profile.order[i] = order[i];
   return profile;
 }
@@ -209,13 +280,7 @@ czf::Profile row_weight_32_profile(czf::Rng& rng) {
   czf::Profile profile = make_profile(16, 4, 40, 1, rng);
   const int kb = 36;
   std::vector<std::vector<czf::Entry>> rows(4);
-  rows[0].push_back({kb, 3});
-  rows[2].push_back({kb, 0});
-  rows[3].push_back({kb, 3});
-  for (int j = 0; j <= 2; ++j) {
-    rows[j].push_back({kb + 1 + j, 0});
-    rows[j + 1].push_back({kb + 1 + j, 0});
-  }
+  add_parity(rows, kb, 3);
   for (int column = 0; column < kb; ++column) {
     int shift = static_cast<int>(rng.next() % 16);
     if (column < 30) {
@@ -225,12 +290,7 @@ czf::Profile row_weight_32_profile(czf::Rng& rng) {
       rows[1 + column % 3].push_back({column, shift});
     }
   }
-  for (int r = 0; r < 4; ++r) {
-    auto& list = rows[r];
-    for (int i = static_cast<int>(list.size()) - 1; i > 0; --i) std::swap(list[i], list[rng.next() % (i + 1)]);
-    profile.weight[r] = static_cast<int>(list.size());
-    for (int e = 0; e < 32; ++e) profile.entry[r][e] = e < static_cast<int>(list.size()) ? list[e] : czf::Entry{};
-  }
+  place_rows(profile, rows, rng);
   return profile;
 }
 
@@ -701,6 +761,34 @@ void Bench::stop_streams() {
   llr.on = false;
   llr.queue.clear();
   loop.on = false;
+}
+
+// Targets
+
+void target(Bench& b, const std::string& name, double measured, const char* unit, double limit, bool at_least,
+            int digits) {
+  bool ok = at_least ? measured >= limit : measured <= limit;
+  std::printf("TARGET %s: measured %.*g %s (requirement %s%g) %s\n", name.c_str(), digits, measured, unit,
+              at_least ? ">= " : "<= ", limit, ok ? "PASS" : "MISS");
+  b.check(ok, "target " + name + " missed");
+}
+
+// Profile loading and input start
+
+void use_profile(Bench& b, int index, const czf::Profile& profile, bool tx, bool rx) {
+  int code = czf::validate(profile);
+  b.require(code == czf::kValid, "test profile invalid in the model, code " + std::to_string(code));
+  b.write_profile(index, profile);
+  b.require(b.commit_profile(index) == czf::kValid, "profile " + std::to_string(index) + " not valid in the RTL");
+  if (tx) b.select(true, index);
+  if (rx) b.select(false, index);
+}
+
+// Enable the receive side alone and queue the beats
+void start_input(Bench& b, const std::vector<Llrs>& beats) {
+  b.write(kRegCtrl, 2);
+  b.llr.queue.assign(beats.begin(), beats.end());
+  b.llr.on = true;
 }
 
 // Comparisons

@@ -9,6 +9,7 @@
 #include <memory>
 #include <stdexcept>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "czf_model.h"
@@ -155,6 +156,9 @@ struct LineParams {
 };
 
 Llrs line_llrs(const Bits& bits, const LineParams& params, double rate, czf::Rng& rng);
+LineParams noiseless();
+LineParams awgn(double ebn0_db);
+LineParams random_small(int magnitude);
 
 // A constructed receive stream: superframes of one profile behind a bit offset
 struct Stream {
@@ -173,6 +177,8 @@ Llrs random_llrs(long count, int magnitude, czf::Rng& rng);
 // so no superframe is left half delivered when the input stops
 long end_offset(long stream_bits, int aw_len, czf::Rng& rng);
 std::vector<Llrs> to_beats(const Llrs& llr, czf::Rng& rng);
+// Cut a stream at the end of the beat that holds bit end_bit - 1 and split it into beats
+std::vector<Llrs> whole_beats(Llrs llr, long end_bit, czf::Rng& rng);
 
 // Expected packets of one delivered superframe
 void expect_superframe(const czf::Profile& profile, int aw_len, const Llrs& llr, int superframe,
@@ -190,8 +196,26 @@ struct RegStats {
   uint32_t hist[16] = {};
 };
 RegStats reg_stats_of(const czf::Stats& stats);
+// Codeword counters of the expected packets from first up to last
+RegStats packet_stats(const czf::Profile& profile, const std::vector<Expected>& packets, size_t first, size_t last);
+
+// Model framer and decoder over a whole stream
+struct ModelStream {
+  std::vector<czf::RxSuperframe> superframes;
+  std::vector<Expected> packets;
+  czf::Stats stats;
+};
+ModelStream model_stream(const czf::Profile& profile, const czf::FramerSettings& framer,
+                         const std::vector<Llrs>& beats);
 
 // Profile construction
+template <typename T>
+void shuffle(std::vector<T>& items, czf::Rng& rng) {
+  for (int i = static_cast<int>(items.size()) - 1; i > 0; --i) std::swap(items[i], items[rng.next() % (i + 1)]);
+}
+std::vector<int> shuffled_indices(int count, czf::Rng& rng);
+// Sizes, iteration limit and the accuracy run's offset, with no rows yet
+czf::Profile blank_profile(int z, int mb, int nb, int iter_limit);
 czf::Profile make_profile(int z, int mb, int nb, int column_weight, czf::Rng& rng, int iter_limit = 8);
 czf::Profile row_weight_32_profile(czf::Rng& rng);
 czf::FramerSettings framer_with_len(int aw_len);
@@ -333,6 +357,15 @@ class Bench {
   int power_on_messages_ = 0;
   int messages_ = 0;
 };
+
+// Print a requirement's figure as a TARGET line, to the given significant digits, and fail the case
+// when the figure misses it
+void target(Bench& b, const std::string& name, double measured, const char* unit, double limit, bool at_least,
+            int digits = 4);
+
+// Profile loading and input start
+void use_profile(Bench& b, int index, const czf::Profile& profile, bool tx, bool rx);
+void start_input(Bench& b, const std::vector<Llrs>& beats);
 
 // Packet comparison
 bool compare_one(Bench& bench, const Expected& want, const Packet& got, const std::string& label, size_t index);

@@ -2,7 +2,7 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <numeric>
+#include <utility>
 
 #include "Vtop.h"
 #include "tests.h"
@@ -36,12 +36,7 @@ int total_width(const czf::Profile& profile) {
 // shape allows. Row r takes the systematic columns of lane r mod 8, then the remaining columns, then
 // random columns up to the row weight.
 czf::Profile wide_lane_profile(int z, int mb, int nb, int row_weight, int iter_limit, czf::Rng& rng) {
-  czf::Profile profile;
-  profile.z = z;
-  profile.mb = mb;
-  profile.nb = nb;
-  profile.iter_limit = iter_limit;
-  profile.offset = czf::kAccuracyOffset;
+  czf::Profile profile = blank_profile(z, mb, nb, iter_limit);
   const int kb = nb - mb;
   const int column_limit = std::min(8, mb);
   std::vector<std::vector<int>> rows(mb);
@@ -90,7 +85,7 @@ czf::Profile wide_lane_profile(int z, int mb, int nb, int row_weight, int iter_l
   const int a = 1 + static_cast<int>(rng.next() % static_cast<uint64_t>(z - 1));
   for (int r = 0; r < mb; ++r) {
     auto& list = rows[r];
-    for (int i = static_cast<int>(list.size()) - 1; i > 0; --i) std::swap(list[i], list[rng.next() % (i + 1)]);
+    shuffle(list, rng);
     profile.weight[r] = static_cast<int>(list.size());
     for (size_t e = 0; e < list.size() && e < 32; ++e) {
       int column = list[e];
@@ -100,19 +95,9 @@ czf::Profile wide_lane_profile(int z, int mb, int nb, int row_weight, int iter_l
       profile.entry[r][e] = {column, shift};
     }
   }
-  std::vector<int> order(mb);
-  std::iota(order.begin(), order.end(), 0);
-  for (int i = mb - 1; i > 0; --i) std::swap(order[i], order[rng.next() % (i + 1)]);
+  std::vector<int> order = shuffled_indices(mb, rng);
   for (int i = 0; i < mb; ++i) profile.order[i] = order[i];
   return profile;
-}
-
-void load_profile(Bench& b, int index, const czf::Profile& profile) {
-  int code = czf::validate(profile);
-  b.require(code == czf::kValid, "test profile invalid in the model, code " + std::to_string(code));
-  b.write_profile(index, profile);
-  b.require(b.commit_profile(index) == czf::kValid, "profile " + std::to_string(index) + " not valid in the RTL");
-  b.select(false, index);
 }
 
 // Codeword through AWGN or with small random LLRs, and the outcome the model gives it
@@ -171,41 +156,8 @@ MixedStream mixed_stream(Bench& b, const czf::Profile& profile, const czf::Frame
       all.insert(all.end(), pick.llr.begin(), pick.llr.end());
     }
   }
-  all.resize(static_cast<size_t>((offset + superframe_bits * superframes + kLine - 1) / kLine * kLine));
-  out.beats = to_beats(all, b.data_rng);
+  out.beats = whole_beats(std::move(all), offset + superframe_bits * superframes, b.data_rng);
   return out;
-}
-
-// Expected packets and statistics from the model framer and decoder
-struct ModelRun {
-  std::vector<Expected> packets;
-  czf::Stats stats;
-};
-
-ModelRun model_run(const czf::Profile& profile, const czf::FramerSettings& framer, const std::vector<Llrs>& beats) {
-  czf::RxFramer model(profile, framer);
-  for (const Llrs& beat : beats) model.push_beat(beat);
-  ModelRun out;
-  int index = 0;
-  for (const czf::RxSuperframe& sf : model.delivered()) {
-    expect_superframe(profile, framer.aw_len, sf.llr, index++, out.packets, out.stats);
-    ++out.stats.superframes;
-    out.stats.aw_errors += static_cast<uint64_t>(sf.aw_errors);
-  }
-  out.stats.lock_losses = static_cast<uint64_t>(model.loss_count());
-  return out;
-}
-
-RegStats prefix_stats(const czf::Profile& profile, const std::vector<Expected>& packets, size_t count) {
-  czf::Stats stats;
-  for (size_t i = 0; i < count && i < packets.size(); ++i) {
-    czf::DecodeResult result;
-    result.iterations = packets[i].iterations;
-    result.uncorrectable = packets[i].uncorrectable;
-    result.corrected = packets[i].corrected;
-    stats.add_codeword(profile, result);
-  }
-  return reg_stats_of(stats);
 }
 
 void compare_codeword_stats(Bench& b, const RegStats& want, const RegStats& seen, const std::string& label) {
@@ -238,7 +190,7 @@ void tlast_stall_uncorrectable(Bench& b, const Options&) {
   b.reset_and_wait_ready();
   czf::Profile profile = wide_lane_profile(16, 4, 64, 32, 3, b.data_rng);
   czf::FramerSettings framer = czf::default_framer_settings();
-  load_profile(b, 1, profile);
+  use_profile(b, 1, profile, false, true);
   std::printf("  profile Z 16, mb 4, nb 64, W_total %d, iteration limit %d, %d beats per packet\n",
               total_width(profile), profile.iter_limit, (profile.k() + kLine - 1) / kLine);
 
@@ -247,15 +199,13 @@ void tlast_stall_uncorrectable(Bench& b, const Options&) {
                                         kLimitUncorrectable, kEarly, kLimitCorrected, kEarly};
   MixedStream stream = mixed_stream(b, profile, framer, 6, pattern);
   report_mix(stream, "tlast stall");
-  ModelRun want = model_run(profile, framer, stream.beats);
+  ModelStream want = model_stream(profile, framer, stream.beats);
   b.require(want.packets.size() >= 24, "model delivered only " + std::to_string(want.packets.size()) + " codewords");
 
   // Start the input with the uncorrectable cause enabled
   b.clear_records();
   b.write(kRegIrqEnable, kIrqUncorrectable);
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
+  start_input(b, stream.beats);
   b.pay.stall = 0.1;
 
   // Hold the tlast beat of every uncorrectable codeword, up to eight of them
@@ -287,7 +237,7 @@ void tlast_stall_uncorrectable(Bench& b, const Options&) {
                                                    hex(status));
     b.check(b.top()->irq == 0, label + ": irq high before the tlast transfer");
     RegStats before = b.read_stats();
-    compare_codeword_stats(b, prefix_stats(profile, want.packets, index), before, label + " before the transfer");
+    compare_codeword_stats(b, packet_stats(profile, want.packets, 0, index), before, label + " before the transfer");
 
     // Let exactly this beat through, then hold again
     b.pay.hold = false;
@@ -300,7 +250,7 @@ void tlast_stall_uncorrectable(Bench& b, const Options&) {
                                                    hex(status));
     b.check(b.top()->irq == 1, label + ": irq low after the tlast transfer");
     RegStats after = b.read_stats();
-    compare_codeword_stats(b, prefix_stats(profile, want.packets, index + 1), after, label + " after the transfer");
+    compare_codeword_stats(b, packet_stats(profile, want.packets, 0, index + 1), after, label + " after the transfer");
     b.pay.hold = false;
   }
   b.check(holds >= 4, "only " + std::to_string(holds) + " uncorrectable tlast beats were held");
@@ -317,7 +267,7 @@ void check_outlasts(Bench& b, int mb, int nb, int row_weight, int iter_limit, do
   b.reset_and_wait_ready();
   czf::Profile profile = wide_lane_profile(16, mb, nb, row_weight, iter_limit, b.data_rng);
   czf::FramerSettings framer = czf::default_framer_settings();
-  load_profile(b, 2, profile);
+  use_profile(b, 2, profile, false, true);
   int widest = 0;
   for (int r = 0; r < mb; ++r) widest = std::max(widest, profile.weight[r]);
   std::printf("  profile Z 16, mb %d, nb %d, largest row weight %d, W_total %d, iteration limit %d, %d beats per packet\n",
@@ -328,15 +278,13 @@ void check_outlasts(Bench& b, int mb, int nb, int row_weight, int iter_limit, do
                                         kLimitUncorrectable, kLimitCorrected, kLimitUncorrectable, kLimitUncorrectable};
   MixedStream stream = mixed_stream(b, profile, framer, 8, pattern);
   report_mix(stream, label);
-  ModelRun want = model_run(profile, framer, stream.beats);
+  ModelStream want = model_stream(profile, framer, stream.beats);
   b.require(want.packets.size() >= 40, "model delivered only " + std::to_string(want.packets.size()) + " codewords");
 
   // Run the stream
   b.clear_records();
   b.write(kRegIrqStatus, kIrqAll);
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
+  start_input(b, stream.beats);
   b.pay.stall = stall;
   wait_released(b, want.packets.size(), 40L * static_cast<long>(stream.beats.size()) + 20000, label);
   compare_packets(b, want.packets, b.pay.packets, label);

@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <deque>
+#include <utility>
 
 #include "Vtop.h"
 #include "tests.h"
@@ -10,46 +11,15 @@
 namespace top_tb {
 namespace {
 
-// Model framer over a whole stream
-struct ModelRun {
-  std::vector<czf::RxSuperframe> superframes;
-  std::vector<Expected> packets;
-  czf::Stats stats;
-};
-
-ModelRun model_run(const czf::Profile& profile, const czf::FramerSettings& framer, const std::vector<Llrs>& beats) {
-  czf::RxFramer model(profile, framer);
-  for (const Llrs& beat : beats) model.push_beat(beat);
-  ModelRun out;
-  for (const czf::RxSuperframe& sf : model.delivered()) {
-    expect_superframe(profile, framer.aw_len, sf.llr, static_cast<int>(out.superframes.size()), out.packets,
-                      out.stats);
-    ++out.stats.superframes;
-    out.stats.aw_errors += static_cast<uint64_t>(sf.aw_errors);
-    out.superframes.push_back(sf);
-  }
-  out.stats.lock_losses = static_cast<uint64_t>(model.loss_count());
-  return out;
-}
-
 // Feed a stream, wait for the model's packet count and compare
 void run_stream(Bench& b, const std::vector<Llrs>& beats, size_t packets, long limit, const std::string& label) {
   b.require(b.wait_for([&] { return !b.llr.valid; }, 2000), label + ": LLR beat stuck before start");
   b.clear_records();
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(beats.begin(), beats.end());
-  b.llr.on = true;
+  start_input(b, beats);
   bool done = b.wait_for([&] { return b.pay.packets.size() >= packets; }, limit);
   b.check(done, label + ": " + std::to_string(b.pay.packets.size()) + " of " + std::to_string(packets) +
                     " packets released within " + std::to_string(limit) + " cycles");
   b.run(600);
-}
-
-void target(Bench& b, const std::string& name, double measured, const char* unit, double limit, bool at_least) {
-  bool ok = at_least ? measured >= limit : measured <= limit;
-  std::printf("TARGET %s: measured %.6g %s (requirement %s%g) %s\n", name.c_str(), measured, unit,
-              at_least ? ">= " : "<= ", limit, ok ? "PASS" : "MISS");
-  b.check(ok, "target " + name + " missed");
 }
 
 // Alignment word at each of the 256 offsets in a beat
@@ -62,10 +32,7 @@ void aw_every_offset(Bench& b, int aw_len) {
   // Tolerance 1 on the 32-bit word, because tolerance 8 lets random filler match it
   if (aw_len == 32) framer.tolerance = 1;
   b.write_framer(framer);
-  b.require(czf::validate(profile) == czf::kValid, "test profile invalid in the model");
-  b.write_profile(1, profile);
-  b.require(b.commit_profile(1) == czf::kValid, "profile 1 not valid in the RTL");
-  b.select(false, 1);
+  use_profile(b, 1, profile, false, true);
   const long superframe_bits = 8L * profile.n();
   const int superframes = 5;
   std::printf("  AW_LEN %d, tolerance %d, Z 32, superframe of %ld bits, %d superframes per offset\n", aw_len,
@@ -101,9 +68,7 @@ void aw_every_offset(Bench& b, int aw_len) {
     // Stream, then disable and send the filler
     b.require(b.wait_for([&] { return !b.llr.valid; }, 2000), label + ": LLR beat stuck before start");
     b.clear_records();
-    b.write(kRegCtrl, 2);
-    b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-    b.llr.on = true;
+    start_input(b, stream.beats);
     b.wait_for([&] { return b.llr.queue.empty() && !b.llr.valid; }, 4L * static_cast<long>(stream.beats.size()) + 2000);
     b.run(200);
     b.write(kRegCtrl, 0);
@@ -120,7 +85,7 @@ void aw_every_offset(Bench& b, int aw_len) {
     if (offset % 32 == 31)
       std::printf("  offsets 0 to %d done, %d failed, %ld packets compared\n", offset, failed, packets);
   }
-  target(b, "aw_offsets_failed_len" + std::to_string(aw_len), failed, "of 256 offsets", 0, false);
+  target(b, "aw_offsets_failed_len" + std::to_string(aw_len), failed, "of 256 offsets", 0, false, 6);
 }
 
 void aw_every_offset_32(Bench& b, const Options&) { aw_every_offset(b, 32); }
@@ -163,9 +128,8 @@ void accuracy_codewords(Bench& b, const Options&) {
       all.insert(all.end(), cw.begin(), cw.end());
     }
   }
-  all.resize(static_cast<size_t>((offset + 8L * n * superframes + kLine - 1) / kLine * kLine));
-  std::vector<Llrs> beats = to_beats(all, b.data_rng);
-  ModelRun want = model_run(profile, framer, beats);
+  std::vector<Llrs> beats = whole_beats(std::move(all), offset + 8L * n * superframes, b.data_rng);
+  ModelStream want = model_stream(profile, framer, beats);
 
   // Every accuracy codeword must reach the model decoder unchanged apart from the -16 clamp
   b.require(want.superframes.size() >= static_cast<size_t>(measured),
@@ -200,7 +164,7 @@ void accuracy_codewords(Bench& b, const Options&) {
   int bad = compare_packets(b, want.packets, b.pay.packets, "accuracy codewords");
   b.compare_stats(reg_stats_of(want.stats), b.read_stats(), "accuracy codewords");
   std::printf("  %zu packets compared bit for bit, %d differ\n", want.packets.size(), bad);
-  target(b, "accuracy_codewords_differing", bad, "packets", 0, false);
+  target(b, "accuracy_codewords_differing", bad, "packets", 0, false, 6);
 }
 
 // A thousand superframes at a sign-bit error rate of 2e-2, compared as they stream
@@ -293,8 +257,8 @@ void no_false_loss(Bench& b, const Options&) {
   b.check((causes & kIrqLockLost) == 0, "LOCK_LOST set during the run, IRQ_STATUS " + hex(causes));
   std::printf("  %u superframes delivered, %ld codewords compared, model lock losses %ld\n", seen.superframes,
               compared, model.loss_count());
-  target(b, "superframes_delivered_at_2e-2", seen.superframes, "superframes", measured, true);
-  target(b, "false_lock_losses_at_2e-2", seen.lock_losses, "losses", 0, false);
+  target(b, "superframes_delivered_at_2e-2", seen.superframes, "superframes", measured, true, 6);
+  target(b, "false_lock_losses_at_2e-2", seen.lock_losses, "losses", 0, false, 6);
 }
 
 }  // namespace

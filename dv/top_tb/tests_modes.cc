@@ -53,20 +53,6 @@ void add_stats(czf::Stats& into, const czf::Stats& from) {
   for (int i = 0; i < 16; ++i) into.iter_hist[i] += from.iter_hist[i];
 }
 
-LineParams random_small(int magnitude) {
-  LineParams params;
-  params.kind = LineParams::kRandomSmall;
-  params.magnitude = magnitude;
-  return params;
-}
-
-void load_profile(Bench& b, int index, const czf::Profile& profile) {
-  int code = czf::validate(profile);
-  b.require(code == czf::kValid, "test profile invalid in the model, code " + std::to_string(code));
-  b.write_profile(index, profile);
-  b.require(b.commit_profile(index) == czf::kValid, "profile " + std::to_string(index) + " not valid in the RTL");
-}
-
 void wait_released(Bench& b, size_t count, long limit, const std::string& label) {
   b.wait_for([&] { return b.pay.packets.size() >= count; }, limit);
   b.run(600);
@@ -87,7 +73,7 @@ void rx_switch_after_loss(Bench& b, const Options&) {
   czf::Profile first = czf::default_profile();
   czf::Profile second = make_profile(64, 4, 24, 2, b.data_rng);
   czf::FramerSettings framer = czf::default_framer_settings();
-  load_profile(b, 1, second);
+  use_profile(b, 1, second, false, false);
 
   // Build a full-rate stream of codewords that run to the iteration limit
   const int superframes = 18;
@@ -114,9 +100,7 @@ void rx_switch_after_loss(Bench& b, const Options&) {
   b.clear_records();
   b.write(kRegIrqStatus, kIrqAll);
   b.write(kRegIrqEnable, kIrqLockLost);
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(beats.begin(), beats.end());
-  b.llr.on = true;
+  start_input(b, beats);
 
   // Request the switch in the cycle after LOCK_LOST shows
   b.require(b.wait_for([&] { return b.top()->irq == 1; }, 200000), "lock never lost");
@@ -216,8 +200,8 @@ void rx_switch_small_z_drain(Bench& b, const Options&) {
   czf::FramerSettings framer = framer_with_len(32);
   framer.tolerance = 1;
   b.write_framer(framer);
-  load_profile(b, 1, first);
-  load_profile(b, 2, second);
+  use_profile(b, 1, first, false, false);
+  use_profile(b, 2, second, false, false);
   b.select(false, 1);
 
   // Old superframes start on beat boundaries, four beats each, codewords 6 and 7 in the last

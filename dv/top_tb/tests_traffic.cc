@@ -4,6 +4,7 @@
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
+#include <utility>
 
 #include "Vtop.h"
 #include "tests.h"
@@ -97,15 +98,6 @@ void wait_llr_drained(Bench& b, long quiet, long limit) {
   }
 }
 
-void use_profile(Bench& b, int index, const czf::Profile& profile, bool tx, bool rx) {
-  int code = czf::validate(profile);
-  b.require(code == czf::kValid, "test profile invalid in the model, code " + std::to_string(code));
-  b.write_profile(index, profile);
-  b.require(b.commit_profile(index) == czf::kValid, "profile " + std::to_string(index) + " not valid in the RTL");
-  if (tx) b.select(true, index);
-  if (rx) b.select(false, index);
-}
-
 // Small profile that the layout configuration can decode
 czf::Profile small_profile(Bench& b) { return make_profile(64, 4, 24, 2, b.data_rng); }
 
@@ -117,34 +109,11 @@ czf::Profile end_to_end_profile(Bench& b) {
   return profile;
 }
 
-void target(Bench& b, const std::string& name, double measured, const char* unit, double limit, bool at_least) {
-  bool ok = at_least ? measured >= limit : measured <= limit;
-  std::printf("TARGET %s: measured %.4g %s (requirement %s%g) %s\n", name.c_str(), measured, unit,
-              at_least ? ">= " : "<= ", limit, ok ? "PASS" : "MISS");
-  b.check(ok, "target " + name + " missed");
-}
-
 void backpressure(Bench& b, bool on) {
   b.txp.gap = on ? 0.1 : 0.0;
   b.txc.stall = on ? 0.15 : 0.0;
   b.llr.gap = on ? 0.1 : 0.0;
   b.pay.stall = on ? 0.2 : 0.0;
-}
-
-LineParams noiseless() { return LineParams(); }
-
-LineParams awgn(double ebn0_db) {
-  LineParams params;
-  params.kind = LineParams::kAwgn;
-  params.ebn0_db = ebn0_db;
-  return params;
-}
-
-LineParams random_small(int magnitude) {
-  LineParams params;
-  params.kind = LineParams::kRandomSmall;
-  params.magnitude = magnitude;
-  return params;
 }
 
 // Transmit to receive through the line model, both sides on
@@ -190,14 +159,21 @@ void loopback(Bench& b, const czf::Profile& profile, const czf::FramerSettings& 
               b.pay.packets.size());
 }
 
+// Stream of whole superframes behind offset bits, cut at the end of the beat that holds the last one
+Stream stream_of(Llrs all, long offset, long superframe_bits, int superframes, czf::Rng& rng) {
+  Stream stream;
+  stream.offset = offset;
+  stream.beats = whole_beats(std::move(all), offset + superframe_bits * superframes, rng);
+  stream.superframe_bits = superframe_bits;
+  return stream;
+}
+
 // Receive-only run of a constructed stream
 RxExpect receive(Bench& b, const czf::Profile& profile, const czf::FramerSettings& framer, const Stream& stream,
                  const std::string& label, long limit = -1) {
   b.require(b.wait_for([&] { return !b.llr.valid; }, 2000), label + ": LLR beat stuck before start");
   b.clear_records();
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
+  start_input(b, stream.beats);
   RxExpect want = expect_rx(profile, framer, stream.beats, stream.offset);
   if (limit < 0) limit = 2 * static_cast<long>(stream.beats.size()) + 10000;
   wait_packets(b, want.packets.size(), limit);
@@ -232,6 +208,18 @@ struct RateRun {
   std::vector<long> latency;
 };
 
+// Cycles from the input beat that holds each codeword's last LLR to its last payload beat
+std::vector<long> latencies(const Bench& b, const RxExpect& want) {
+  std::vector<long> latency;
+  size_t count = std::min(want.packets.size(), b.pay.packets.size());
+  for (size_t i = 0; i < count; ++i) {
+    long bit = want.packets[i].last_llr_bit;
+    if (bit < 0 || bit / kLine >= static_cast<long>(b.llr.cycles.size())) continue;
+    latency.push_back(b.pay.packets[i].last_cycle - b.llr.cycles[bit / kLine]);
+  }
+  return latency;
+}
+
 RateRun nonconverging(Bench& b, bool paced, int superframes, const std::string& label) {
   czf::Profile profile = czf::default_profile();
   czf::FramerSettings framer = czf::default_framer_settings();
@@ -245,14 +233,7 @@ RateRun nonconverging(Bench& b, bool paced, int superframes, const std::string& 
   run.want = receive(b, profile, framer, stream, label);
   for (const Expected& e : run.want.packets)
     b.check(e.iterations == profile.iter_limit, label + ": model codeword converged, the input is not hard enough");
-
-  // Latency from the beat holding the codeword's last LLR
-  size_t count = std::min(run.want.packets.size(), b.pay.packets.size());
-  for (size_t i = 0; i < count; ++i) {
-    long bit = run.want.packets[i].last_llr_bit;
-    if (bit < 0 || bit / kLine >= static_cast<long>(b.llr.cycles.size())) continue;
-    run.latency.push_back(b.pay.packets[i].last_cycle - b.llr.cycles[bit / kLine]);
-  }
+  run.latency = latencies(b, run.want);
   return run;
 }
 
@@ -335,11 +316,7 @@ RateRun late_corrected(Bench& b, bool paced, const std::string& label) {
       all.insert(all.end(), cw.begin(), cw.end());
     }
   }
-  all.resize(static_cast<size_t>((offset + 8L * n * superframes + kLine - 1) / kLine * kLine));
-  Stream stream;
-  stream.offset = offset;
-  stream.beats = to_beats(all, b.data_rng);
-  stream.superframe_bits = 8L * n;
+  Stream stream = stream_of(std::move(all), offset, 8L * n, superframes, b.data_rng);
   if (paced) {
     b.llr.pace_period = 44;
     b.llr.pace_active = 40;
@@ -352,12 +329,7 @@ RateRun late_corrected(Bench& b, bool paced, const std::string& label) {
   for (size_t i = 0; i < 64; ++i)
     b.check(run.want.packets[i].iterations == profile.iter_limit && !run.want.packets[i].uncorrectable,
             label + ": delivered codeword " + std::to_string(i) + " is not the late codeword placed there");
-  size_t count = std::min(run.want.packets.size(), b.pay.packets.size());
-  for (size_t i = 0; i < count; ++i) {
-    long bit = run.want.packets[i].last_llr_bit;
-    if (bit < 0 || bit / kLine >= static_cast<long>(b.llr.cycles.size())) continue;
-    run.latency.push_back(b.pay.packets[i].last_cycle - b.llr.cycles[bit / kLine]);
-  }
+  run.latency = latencies(b, run.want);
   return run;
 }
 
@@ -398,11 +370,7 @@ void accuracy_bit_exact(Bench& b, const Options& options) {
         for (int i = 0; i < framer.aw_len; ++i) cw[i] = framer.aw[i] ? -15 : 15;
       all.insert(all.end(), cw.begin(), cw.end());
     }
-  all.resize(static_cast<size_t>((offset + 8L * n * superframes + kLine - 1) / kLine * kLine));
-  Stream stream;
-  stream.offset = offset;
-  stream.beats = to_beats(all, b.data_rng);
-  stream.superframe_bits = 8L * n;
+  Stream stream = stream_of(std::move(all), offset, 8L * n, superframes, b.data_rng);
   b.llr.gap = 0.05;
   b.pay.stall = 0.1;
   RxExpect want = receive(b, profile, framer, stream, "accuracy channel");
@@ -481,9 +449,7 @@ void output_stalled(Bench& b, const Options&) {
       make_stream(profile, framer, 6, end_offset(6L * 8 * profile.n(), framer.aw_len, b.rng), awgn(3.4), b.data_rng);
   b.pay.hold = true;
   b.clear_records();
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
+  start_input(b, stream.beats);
   RxExpect want = expect_rx(profile, framer, stream.beats, stream.offset);
   b.run(6000);
   b.check(b.pay.packets.empty(), "packets left while the output was stalled");
@@ -649,6 +615,21 @@ void rx_rate_z128(Bench& b, const Options&) { rx_rate(b, 128); }
 
 // Statistics read in mid-traffic
 
+// Packets whose last beat was released before a cycle, and in it
+struct Released {
+  size_t earlier = 0;
+  size_t same = 0;
+};
+
+Released released_at(const Bench& b, long at) {
+  Released released;
+  for (const Packet& packet : b.pay.packets) {
+    released.earlier += packet.last_cycle < at;
+    released.same += packet.last_cycle == at;
+  }
+  return released;
+}
+
 void stats_snapshot(Bench& b, const Options&) {
   b.reset_and_wait_ready();
   czf::Profile profile = czf::default_profile();
@@ -658,42 +639,20 @@ void stats_snapshot(Bench& b, const Options&) {
   RxExpect want = expect_rx(profile, framer, stream.beats, stream.offset);
   b.clear_records();
   b.pay.stall = 0.1;
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
-
-  // Prefix sums of the model's codeword statistics
-  auto prefix = [&](size_t count) {
-    czf::Stats stats;
-    for (size_t i = 0; i < count && i < want.packets.size(); ++i) {
-      const Expected& e = want.packets[i];
-      czf::DecodeResult result;
-      result.iterations = e.iterations;
-      result.uncorrectable = e.uncorrectable;
-      result.corrected = e.corrected;
-      stats.add_codeword(profile, result);
-    }
-    return reg_stats_of(stats);
-  };
+  start_input(b, stream.beats);
 
   int snapshots = 0;
   int inexact = 0;
   while (b.pay.packets.size() < want.packets.size() && snapshots < 40) {
     b.run(200 + static_cast<long>(b.rng.next() % 500));
     b.write(kRegCmd, 1);
-    long at = b.cycle - 1;
-    size_t earlier = 0;
-    size_t same = 0;
-    for (const Packet& packet : b.pay.packets) {
-      earlier += packet.last_cycle < at;
-      same += packet.last_cycle == at;
-    }
+    auto [earlier, same] = released_at(b, b.cycle - 1);
     RegStats seen = b.read_stats(false);
     size_t decoded = seen.decoded;
     b.check(decoded == earlier || decoded == earlier + same,
             "snapshot STAT_DECODED " + std::to_string(decoded) + " with " + std::to_string(earlier) +
                 " packets released before the snapshot cycle and " + std::to_string(same) + " in it");
-    RegStats expected = prefix(decoded);
+    RegStats expected = packet_stats(profile, want.packets, 0, decoded);
     expected.superframes = seen.superframes;
     expected.lock_losses = 0;
     uint64_t aw = 0;
@@ -729,9 +688,7 @@ void stats_clear(Bench& b, const Options&) {
       make_stream(profile, framer, 8, end_offset(8L * 8 * profile.n(), framer.aw_len, b.rng), awgn(3.3), b.data_rng);
   RxExpect want = expect_rx(profile, framer, stream.beats, stream.offset);
   b.clear_records();
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-  b.llr.on = true;
+  start_input(b, stream.beats);
   b.wait_for([&] { return b.pay.packets.size() >= 13; }, 100000);
   b.write(kRegCmd, 2);
   long at = b.cycle - 1;
@@ -739,27 +696,14 @@ void stats_clear(Bench& b, const Options&) {
   compare_packets(b, want.packets, b.pay.packets, "clear run");
 
   // Codewords released after the clear, with the one in its cycle on either side
-  size_t earlier = 0;
-  size_t same = 0;
-  for (const Packet& packet : b.pay.packets) {
-    earlier += packet.last_cycle < at;
-    same += packet.last_cycle == at;
-  }
+  auto [earlier, same] = released_at(b, at);
   RegStats seen = b.read_stats();
   size_t total = want.packets.size();
   b.check(seen.decoded == total - earlier || seen.decoded == total - earlier - same,
           "STAT_DECODED " + std::to_string(seen.decoded) + " after a clear with " + std::to_string(total - earlier) +
               " codewords released later");
   size_t base = total - std::min<size_t>(seen.decoded, total);
-  czf::Stats stats;
-  for (size_t i = base; i < total; ++i) {
-    czf::DecodeResult result;
-    result.iterations = want.packets[i].iterations;
-    result.uncorrectable = want.packets[i].uncorrectable;
-    result.corrected = want.packets[i].corrected;
-    stats.add_codeword(profile, result);
-  }
-  RegStats expected = reg_stats_of(stats);
+  RegStats expected = packet_stats(profile, want.packets, base, total);
   size_t superframes = want.aw_errors.size();
   b.check(seen.superframes <= superframes, "STAT_SUPERFRAMES " + std::to_string(seen.superframes) + " after a clear");
   expected.superframes = seen.superframes;
@@ -914,9 +858,7 @@ void rx_switch(Bench& b, const Options&) {
 
   b.clear_records();
   b.pay.stall = 0.1;
-  b.write(kRegCtrl, 2);
-  b.llr.queue.assign(beats.begin(), beats.end());
-  b.llr.on = true;
+  start_input(b, beats);
 
   // Request while the last old superframe is coming in
   long trigger_beat = (boundary - 4L * first.n()) / kLine;
@@ -1020,9 +962,7 @@ void rx_enable_toggle(Bench& b, const Options&) {
     Stream stream = make_stream(profile, framer, 8, 40 + 90 * round, awgn(3.6), b.data_rng);
     size_t base = b.pay.packets.size();
     size_t taken_base = b.llr.taken.size();
-    b.write(kRegCtrl, 2);
-    b.llr.queue.assign(stream.beats.begin(), stream.beats.end());
-    b.llr.on = true;
+    start_input(b, stream.beats);
     b.llr.gap = 0.1;
     b.pay.stall = 0.2;
 
