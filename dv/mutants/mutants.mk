@@ -4,14 +4,13 @@
 mutants:
 	bash dv/mutants/run.sh
 
-# Run every share in one pool. make ci starts it only after make test has passed,
-# so it skips the runs without a fault
-MUTANT_CI_TARGETS ?= test-core test-tx test-framer test-top
-MUTANT_CI_JOBS ?= 6
+# Run every row in one pool, sized from the cores and the memory left after the reserve
+MUTANT_CI_JOBS ?= auto
+MUTANT_CI_RESERVE_GB ?= 0
 MUTANT_CI_TIMEOUT ?= 1800
 mutants-ci:
-	MUTANT_BASELINE=0 MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) \
-	  bash dv/mutants/run.sh $(MUTANT_CI_TARGETS)
+	MUTANT_JOBS=$(MUTANT_CI_JOBS) MUTANT_RESERVE_GB=$(MUTANT_CI_RESERVE_GB) MUTANT_TIMEOUT=$(MUTANT_CI_TIMEOUT) \
+	  bash dv/mutants/run.sh
 
 # Prove the surviving rows equivalent to the original with eqy
 mutants-prove:

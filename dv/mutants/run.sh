@@ -8,7 +8,7 @@ table=${MUTANT_TABLE:-dv/mutants/mutants.tsv}
 known=${MUTANT_KNOWN:-dv/mutants/known.tsv}
 work=$root/${MUTANT_BUILD:-build/mutants}
 selection=("$@")
-jobs=${MUTANT_JOBS:-3}
+jobs=${MUTANT_JOBS:-auto}
 name=$(IFS=-; echo "${selection[*]:-all}")
 results=$work/results-$name.txt
 mkdir -p "$work/logs"
@@ -25,6 +25,20 @@ export MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-3600}
 # past what one build job can do in reasonable time. The model is the same as in make test.
 export MUTANT_VERILATOR=${MUTANT_VERILATOR:-verilator --output-groups 0}
 
+# Compile the unit testbenches of the copies at -O1. The largest evaluation file of the framer
+# and of the transmit layout build takes gcc five to six minutes at -O2 and under one at -O1,
+# and both suites run as fast. The top-level build is at -O1 already.
+export MUTANT_OPT=${MUTANT_OPT:-OPT_FAST=-O1 OPT_GLOBAL=-O1 OPT_SLOW=-O0}
+
+# Fit the pool to the machine, one row per core and at most one per 3 GB of memory
+# beside the reserve that other jobs of the run hold
+if [ "$jobs" = auto ]; then
+  memory=$(awk '/^MemTotal:/ { printf "%d", $2 / 1048576 }' /proc/meminfo)
+  jobs=$(( (memory - ${MUTANT_RESERVE_GB:-0}) / 3 ))
+  [ "$jobs" -gt "$(nproc)" ] && jobs=$(nproc)
+  [ "$jobs" -lt 1 ] && jobs=1
+fi
+
 # Run the top-level suite on the two-core layout build, which builds in minutes
 target_for() {
   case "$1" in
@@ -38,7 +52,7 @@ target_for() {
 binary_for() {
   case "$1" in
     test-core) echo build/core_tb/Vcore_tb ;;
-    test-tx) echo build/tx/layout/Vtx_tb ;;
+    test-tx | test-tx-layout) echo build/tx/layout/Vtx_tb ;;
     test-framer) echo build/framer_tb/Vframer_tb ;;
     test-top-layout) echo build/top_tb/layout/Vtop ;;
     test-top) echo build/top_tb/full/Vtop ;;
@@ -79,6 +93,18 @@ run_one() {
     echo "mutant ?: ERROR (row without an id or a file)"
     return 0
   fi
+
+  # Hold a row until its target has passed without a fault. That run also fills the
+  # compiler cache, so the row recompiles only the files its fault changed.
+  local verdict=$work/baseline-$target.result
+  if [ "$file" != - ] && [ "${MUTANT_BASELINE:-1}" != 0 ]; then
+    until [ -s "$verdict" ]; do sleep 5; done
+    if [ "$(cat "$verdict")" != PASSED ]; then
+      echo "mutant $id: NOT RUN ($target does not pass without a fault)"
+      return 0
+    fi
+  fi
+
   local copy=$work/$id
   local log=$work/logs/$id.log
   local started=$SECONDS
@@ -110,14 +136,25 @@ run_one() {
   # Build and run the target, asking the framer, transmit and top-level testbenches to end at their first failed case
   local make_target binary
   make_target=$(target_for "$target")
-  binary=$(binary_for "$make_target") || { echo "mutant $id: ERROR (no binary known for $make_target)"; return 0; }
-  if ! make -C "$copy" -n "$make_target" > /dev/null 2>&1; then
-    echo "mutant $id: ERROR (this tree has no make target $make_target)"
+  local problem=
+  if ! binary=$(binary_for "$make_target"); then
+    problem="no binary known for $make_target"
+  elif ! make -C "$copy" -n "$make_target" > /dev/null 2>&1; then
+    problem="this tree has no make target $make_target"
+  fi
+  if [ -n "$problem" ]; then
+    if [ "$file" = - ]; then
+      echo "baseline $target: ERROR ($problem)"
+      echo ERROR > "$verdict"
+    else
+      echo "mutant $id: ERROR ($problem)"
+    fi
     rm -rf "$copy"
     return 0
   fi
   FRAMER_TB_STOP_FIRST=1 TOP_TB_STOP_FIRST=1 TX_TB_STOP_FIRST=1 timeout -k 60 "$MUTANT_TIMEOUT" \
-    make -C "$copy" JOBS="$MUTANT_BUILD_JOBS" VERILATOR="$MUTANT_VERILATOR" "$make_target" > "$log" 2>&1 &
+    make -C "$copy" JOBS="$MUTANT_BUILD_JOBS" VERILATOR="$MUTANT_VERILATOR" OPT_TB="$MUTANT_OPT" \
+    "$make_target" > "$log" 2>&1 &
 
   # End the build and test too if the runner is stopped, since timeout gives them a process group of their own
   local runner=$!
@@ -135,7 +172,9 @@ run_one() {
   result=$(classify "$status" "$log" "$copy/$binary")
   if [ "$file" = - ]; then
     result=${result/#SURVIVED/PASSED}
-    echo "baseline $target: ${result/#KILLED/FAILED}, $make_target, $((SECONDS - started)) s, cpu $cpu s"
+    result=${result/#KILLED/FAILED}
+    echo "baseline $target: $result, $make_target, $((SECONDS - started)) s, cpu $cpu s"
+    echo "${result%% *}" > "$verdict.new" && mv "$verdict.new" "$verdict"
   else
     echo "mutant $id: $result $make_target $file:$line, $((SECONDS - started)) s, cpu $cpu s"
   fi
@@ -155,36 +194,35 @@ selected() {
   return 1
 }
 
-# Run each selected target once without a fault. This checks that the target
-# passes, since a fault in a failing test proves nothing. make ci sets
-# MUTANT_BASELINE=0, because it runs the mutants only after make test has passed
-# every target.
-echo "mutants: ${selection[*]:-every row}, $jobs at a time, $MUTANT_BUILD_JOBS build jobs each, time limit $MUTANT_TIMEOUT s"
+echo "mutants: ${selection[*]:-every row}, $jobs at a time on $(nproc) cores, $MUTANT_BUILD_JOBS build jobs each, time limit $MUTANT_TIMEOUT s"
 rows=$(grep -v -e "^#" -e "^id	" "$table" | while IFS=$'\t' read -r id file line old new target; do
   selected "$id" "$target" && printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$target"
 done)
-failing=
+
+# Run each selected target once without a fault ahead of its rows, since a fault in a
+# failing test proves nothing. MUTANT_BASELINE=0 skips these runs when the caller has
+# just passed the same targets, at the cost of a cold compiler cache.
+baselines=
+rm -f "$work"/baseline-*.result
 if [ "${MUTANT_BASELINE:-1}" != 0 ]; then
-  baselines=$work/baselines-$name.txt
-  printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print $6 }' | sort -u | while read -r target; do
-    printf '%s\0%s\0%s\0%s\0%s\0%s\0' "base-$target" - 0 - - "$target"
-  done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$baselines"
-  failing=$(awk '$3 != "PASSED," { sub(/:$/, "", $2); print $2 }' "$baselines")
+  baselines=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { print $6 }' | sort -u | awk '{
+    rank = ($1 == "test-top") ? 0 : ($1 == "test-framer") ? 1 : 2
+    printf "%d\tbase-%s\t-\t0\t-\t-\t%s\n", rank, $1, $1 }' | sort -s -k1,1n | cut -f2-)
 fi
+
+# Queue the rows whose baselines end first ahead of the others: transmit and core, then the
+# framer rows with their long watchdog runs, then the top level with its slow Verilator step
+rows=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { rank = ($6 == "test-top") ? 3 : ($6 == "test-framer") ? 2 : ($6 == "test-core") ? 1 : 0; print rank "\t" $0 }' | sort -s -k1,1n | cut -f2-)
+
+# Run the baselines and rows in one pool
+printf '%s\n' "$baselines" "$rows" | while IFS=$'\t' read -r id file line old new target; do
+  [ -n "$id" ] || continue
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
+done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
+failing=$(awk '$1 == "baseline" && $3 != "PASSED," { sub(/:$/, "", $2); print $2 }' "$results")
 for target in $failing; do
   echo "mutants: $target does not pass without a fault, so its mutants are not run"
 done
-
-# Start the longest rows first: framer rows run long cases up to the watchdog, then the transmit
-# rows with two builds, the top level and the core
-rows=$(printf '%s\n' "$rows" | awk -F '\t' 'NF == 6 { rank = ($6 == "test-framer") ? 0 : ($6 == "test-tx") ? 1 : ($6 == "test-top") ? 2 : 3; print rank "\t" $0 }' | sort -s -k1,1n | cut -f2-)
-
-# Run the selected rows in parallel
-printf '%s\n' "$rows" | while IFS=$'\t' read -r id file line old new target; do
-  [ -n "$id" ] || continue
-  printf '%s\n' $failing | grep -qx -- "$target" && continue
-  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$target"
-done | xargs -0 -r -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
 # Compare with the listed survivors and crashes
 unexpected=0
@@ -197,7 +235,7 @@ while read -r _ id result _; do
     echo "mutants: $id: $result is not listed in $known"
     unexpected=$((unexpected + 1))
   fi
-done < "$results"
+done < <(grep '^mutant ' "$results")
 
 killed=$(grep -c ': KILLED' "$results" || true)
 total=$(grep -c '^mutant ' "$results" || true)
