@@ -72,7 +72,12 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry point. Coverage runs every suite of make test on coverage builds, so
-# the suites are not built twice. The proofs run beside them, and the mutants run after
-# the tests they rely on have passed.
-ci: lint elab coverage formal mutants-prove
-	$(MAKE) --no-print-directory --output-sync=none mutants-ci
+# the suites are not built twice. The proofs and the mutant pool run beside them.
+# The full-size coverage build and the pool are the longest jobs, so they start first.
+ci: coverage-top ci-mutants lint elab coverage formal mutants-prove
+
+# Run the pool at low priority to fill the cores that coverage and the proofs leave idle.
+# The recursive make keeps its progress lines flowing under --output-sync.
+.PHONY: ci-mutants
+ci-mutants:
+	nice $(MAKE) --no-print-directory --output-sync=none MUTANT_CI_RESERVE_GB=8 mutants-ci
