@@ -74,7 +74,13 @@ clean:
 # The CI entry point. Coverage runs every suite of make test on coverage builds, so
 # the suites are not built twice. The proofs and the mutant pool run beside them.
 # The full-size coverage build and the pool are the longest jobs, so they start first.
-ci: coverage-top ci-mutants lint elab coverage formal mutants-prove
+# The model library is built ahead, because make would otherwise take up the later
+# targets while it builds and start the full-size coverage build last.
+ci: $(MODEL_LIB)
+	$(MAKE) --no-print-directory ci-checks
+
+.PHONY: ci-checks
+ci-checks: coverage-top ci-mutants lint elab coverage formal mutants-prove
 
 # Run the pool at low priority to fill the cores that coverage and the proofs leave idle.
 # The recursive make keeps its progress lines flowing under --output-sync.
