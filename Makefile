@@ -82,8 +82,9 @@ ci: $(MODEL_LIB)
 .PHONY: ci-checks
 ci-checks: coverage-top ci-mutants lint elab coverage formal mutants-prove
 
-# Run the pool at low priority to fill the cores that coverage and the proofs leave idle.
-# The recursive make keeps its progress lines flowing under --output-sync.
+# Run the pool in the cores that coverage and the proofs leave idle, with 8 GB kept for them.
+# It runs at the same priority, because a starved pool would reach its time limit on
+# a small machine. The recursive make keeps its progress lines flowing under --output-sync.
 .PHONY: ci-mutants
 ci-mutants:
-	nice $(MAKE) --no-print-directory --output-sync=none MUTANT_CI_RESERVE_GB=8 mutants-ci
+	$(MAKE) --no-print-directory --output-sync=none MUTANT_CI_RESERVE_GB=8 mutants-ci
