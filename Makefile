@@ -72,7 +72,19 @@ clean:
 	rm -rf $(BUILD)
 
 # The CI entry point. Coverage runs every suite of make test on coverage builds, so
-# the suites are not built twice. The proofs run beside them, and the mutants run after
-# the tests they rely on have passed.
-ci: lint elab coverage formal mutants-prove
-	$(MAKE) --no-print-directory --output-sync=none mutants-ci
+# the suites are not built twice. The proofs and the mutant pool run beside them.
+# The full-size coverage build and the pool are the longest jobs, so they start first.
+# The model library is built ahead, because make would otherwise take up the later
+# targets while it builds and start the full-size coverage build last.
+ci: $(MODEL_LIB)
+	$(MAKE) --no-print-directory ci-checks
+
+.PHONY: ci-checks
+ci-checks: coverage-top ci-mutants lint elab coverage formal mutants-prove
+
+# Run the pool in the cores that coverage and the proofs leave idle, with 8 GB kept for them.
+# It runs at the same priority, because a starved pool would reach its time limit on
+# a small machine. The recursive make keeps its progress lines flowing under --output-sync.
+.PHONY: ci-mutants
+ci-mutants:
+	$(MAKE) --no-print-directory --output-sync=none MUTANT_CI_RESERVE_GB=8 mutants-ci
