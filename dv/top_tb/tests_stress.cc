@@ -412,7 +412,7 @@ void check_irq(Bench& b, const Want& want, const std::string& label) {
 Want receive_round(Bench& b, Pressure& pressure, const Profiles& profiles, const czf::FramerSettings& framer,
                    const std::vector<Llrs>& beats, size_t sent, uint32_t ctrl, const std::string& label,
                    const std::vector<Switch>& switches = {}, const std::function<void()>& during = nullptr,
-                   bool check_stats = true) {
+                   bool check_stats = true, const std::function<void()>& reconfigure = nullptr) {
   Want want = expect(b, profiles, framer, beats, sent, switches);
   std::printf("  %s: %zu beats sent, %zu codewords due at once, %zu in all, %ld locks, %ld losses\n", label.c_str(),
               sent, want.early, want.packets.size(), want.locks, want.losses);
@@ -437,11 +437,19 @@ Want receive_round(Bench& b, Pressure& pressure, const Profiles& profiles, const
   compare_packets(b, early, b.pay.packets, label + " before more input");
 
   // Stop the side and complete the superframe in delivery
+  if (reconfigure) b.pay.hold = true;
   b.write(kRegCtrl, ctrl & ~2u);
   b.llr.queue.assign(beats.begin() + static_cast<long>(sent), beats.end());
   b.llr.on = true;
   b.wait_status(kStRxIdle, kStRxIdle, 100000 + 40L * static_cast<long>(beats.size()), label + ": RX_IDLE");
   stop_input(b);
+
+  // Change the settings while the last codewords wait in the block
+  if (reconfigure) {
+    reconfigure();
+    b.run(static_cast<long>(below(b.rng, 3000)));
+    b.pay.hold = false;
+  }
   wait_quiet(b, 3000, budget, label);
   if (want.optional_from != SIZE_MAX && b.pay.packets.size() == want.optional_from) {
     std::printf("  %s: the lock decided in the last beat sent came after the disable\n", label.c_str());
@@ -462,6 +470,30 @@ size_t cut_point(Bench& b, const Line& line, int whole_after) {
   long length = line.starts.back() - line.starts[line.starts.size() - 2];
   long at = last + static_cast<long>(below(b.rng, static_cast<uint64_t>(length)));
   return static_cast<size_t>(std::max(1L, at / kLine));
+}
+
+// Superframes of random kinds with junk in between, then clean ones to end in lock
+Line stress_line(Bench& b, const czf::Profile& profile, const czf::FramerSettings& framer) {
+  Line line;
+  double ebn0 = 1.0 + 5.0 * b.data_rng.uniform();
+  add_junk(line, static_cast<long>(below(b.data_rng, 3 * kLine)), b.data_rng);
+  long sf_beats = 8L * profile.n() / kLine;
+  int superframes = static_cast<int>(std::max(6L, std::min(20L, 300 / std::max(1L, sf_beats))));
+  for (int s = 0; s < superframes; ++s) {
+    if (below(b.data_rng, 12) == 0) add_junk(line, 1 + static_cast<long>(below(b.data_rng, 4 * kLine)), b.data_rng);
+
+    // Now and then enough missed words in a row to lose lock
+    if (below(b.data_rng, 10) == 0)
+      for (int miss = 0; miss < framer.loss; ++miss)
+        add_superframe(line, profile, framer, Piece::kMissedWord, ebn0, b.data_rng);
+    Piece piece = random_piece(b.data_rng);
+    add_superframe(line, profile, framer, piece, ebn0, b.data_rng);
+    if (piece == Piece::kAwgn)
+      set_word_errors(line, framer, static_cast<int>(below(b.data_rng, static_cast<uint64_t>(framer.tolerance + 2))),
+                      b.data_rng);
+  }
+  for (int s = 0; s < framer.presync + 6; ++s) add_superframe(line, profile, framer, Piece::kNoiseless, 0, b.data_rng);
+  return line;
 }
 
 // Receive side against random profiles, framer settings, noise and backpressure
@@ -487,26 +519,7 @@ void rx_profiles_backpressure(Bench& b, const Options&) {
     b.select(false, slot);
     active = &keep[slot];
 
-    // Superframes of random kinds with junk in between, then clean ones to end in lock
-    Line line;
-    double ebn0 = 1.0 + 5.0 * b.data_rng.uniform();
-    add_junk(line, static_cast<long>(below(b.data_rng, 3 * kLine)), b.data_rng);
-    long sf_beats = 8L * profile.n() / kLine;
-    int superframes = static_cast<int>(std::max(6L, std::min(20L, 300 / std::max(1L, sf_beats))));
-    for (int s = 0; s < superframes; ++s) {
-      if (below(b.data_rng, 12) == 0) add_junk(line, 1 + static_cast<long>(below(b.data_rng, 4 * kLine)), b.data_rng);
-
-      // Now and then enough missed words in a row to lose lock
-      if (below(b.data_rng, 10) == 0)
-        for (int miss = 0; miss < framer.loss; ++miss)
-          add_superframe(line, profile, framer, Piece::kMissedWord, ebn0, b.data_rng);
-      Piece piece = random_piece(b.data_rng);
-      add_superframe(line, profile, framer, piece, ebn0, b.data_rng);
-      if (piece == Piece::kAwgn)
-        set_word_errors(line, framer, static_cast<int>(below(b.data_rng, static_cast<uint64_t>(framer.tolerance + 2))),
-                        b.data_rng);
-    }
-    for (int s = 0; s < framer.presync + 6; ++s) add_superframe(line, profile, framer, Piece::kNoiseless, 0, b.data_rng);
+    Line line = stress_line(b, profile, framer);
     std::vector<Llrs> beats = to_beats(line.llr, b.data_rng);
     size_t sent = cut_point(b, line, 3);
 
@@ -516,6 +529,55 @@ void rx_profiles_backpressure(Bench& b, const Options&) {
     b.write(kRegCtrl, 2);
     receive_round(b, pressure, {active}, framer, beats, sent, 2, label);
     slot = (slot + 1 + static_cast<int>(below(b.rng, 3))) % 4;
+  }
+  std::printf("  %d long holds\n", pressure.holds);
+}
+
+// New framer settings and a receive switch while the last codewords of a round are held at the output
+
+void rx_reconfigure_held_output(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  Pressure pressure;
+  std::vector<czf::Profile> keep(4);
+  int slot = static_cast<int>(below(b.rng, 4));
+  keep[slot] = random_profile(b.data_rng, 40, 128, 2048);
+  czf::FramerSettings framer = random_framer(b.data_rng, keep[slot].k());
+  b.write_framer(framer);
+  load(b, slot, keep[slot]);
+  b.select(false, slot);
+  for (int round = 0; round < 4; ++round) {
+    std::string label = "round " + std::to_string(round);
+    const czf::Profile& profile = keep[slot];
+    std::printf("  %s: profile %d: %s, %s\n", label.c_str(), slot, describe(profile).c_str(), describe(framer).c_str());
+    Line line = stress_line(b, profile, framer);
+    std::vector<Llrs> beats = to_beats(line.llr, b.data_rng);
+    size_t sent = cut_point(b, line, 3);
+
+    // The next round's profile and framer settings, written while the output is held
+    int next_slot = (slot + 1 + static_cast<int>(below(b.rng, 3))) % 4;
+    czf::FramerSettings next_framer = framer;
+    auto reconfigure = [&] {
+      keep[next_slot] = random_profile(b.data_rng, 40, 128, 2048);
+      next_framer = random_framer(b.data_rng, std::min(keep[next_slot].k(), profile.k()));
+      uint32_t status = b.read(kRegStatus);
+      std::printf("  %s: output held with %zu packets out, STATUS %s\n", label.c_str(), b.pay.packets.size(),
+                  hex(status).c_str());
+      b.write_framer(next_framer);
+      load(b, next_slot, keep[next_slot]);
+      b.write(kRegRxSelect, static_cast<uint32_t>(next_slot));
+    };
+    b.write(kRegIrqStatus, kIrqAll);
+    b.write(kRegCmd, 2);
+    b.clear_records();
+    b.write(kRegCtrl, 2);
+    receive_round(b, pressure, {&profile}, framer, beats, sent, 2, label, {}, nullptr, true,
+                  round < 3 ? std::function<void()>(reconfigure) : nullptr);
+    if (round < 3) {
+      b.wait_status(kStRxSwitchPending, 0, 100000, label + ": receive switch");
+      b.check(rx_active_of(b.read(kRegStatus)) == next_slot, label + ": RX_ACTIVE after the switch");
+      slot = next_slot;
+      framer = next_framer;
+    }
   }
   std::printf("  %d long holds\n", pressure.holds);
 }
@@ -631,9 +693,10 @@ struct TxLine {
 
 // Check every superframe on the line against the model. A superframe followed by zero bits up to
 // the next beat and a new superframe there ends a run, and the next run takes its payload from the
-// beat after the last one used.
+// beat after the last one used. A run that ends exactly at a beat boundary shows no gap, so the
+// restarts the test made are passed in.
 TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
-                     const std::string& label) {
+                     const std::string& label, const std::vector<long>& known_restarts = {}) {
   TxLine out;
   const Bits& line = b.txc.line;
   const Bits& payload = b.txp.taken;
@@ -646,8 +709,12 @@ TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const 
     bool ends_run = false;
     if (i + 1 < marks.size()) {
       long gap = marks[i + 1] - marks[i];
+      bool known = std::find(known_restarts.begin(), known_restarts.end(), marks[i + 1]) != known_restarts.end();
       for (size_t p = 0; p < profiles.size(); ++p)
-        if (8L * profiles[p].n() == gap) which = static_cast<int>(p);
+        if (8L * profiles[p].n() == gap) {
+          which = static_cast<int>(p);
+          ends_run = known;
+        }
       if (which < 0 && marks[i + 1] % kLine == 0)
         for (size_t p = 0; p < profiles.size(); ++p)
           if ((marks[i] + 8L * profiles[p].n() + kLine - 1) / kLine * kLine == marks[i + 1]) {
@@ -660,8 +727,21 @@ TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const 
         return out;
       }
     } else {
-      which = out.superframes.empty() ? 0 : out.superframes.back().profile;
-      if (marks[i] + 8L * profiles[which].n() > line_end) break;
+      // The last superframe has no end mark, so take the profile whose superframe it matches best
+      long best = -1;
+      for (size_t p = 0; p < profiles.size(); ++p) {
+        long need = 8L * profiles[p].k() - framer.aw_len;
+        if (marks[i] + 8L * profiles[p].n() > line_end || payload_at + need > static_cast<long>(payload.size())) continue;
+        Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
+        Bits want = czf::tx_superframe(profiles[p], framer, chunk);
+        long wrong = 0;
+        for (size_t bit = 0; bit < want.size(); ++bit) wrong += want[bit] != line[marks[i] + static_cast<long>(bit)];
+        if (best < 0 || wrong < best) {
+          best = wrong;
+          which = static_cast<int>(p);
+        }
+      }
+      if (which < 0) break;
     }
     const czf::Profile& profile = profiles[which];
     long need = 8L * profile.k() - framer.aw_len;
@@ -700,6 +780,42 @@ TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const 
   return out;
 }
 
+// Transmit switch requests with the line position before the select write and the payload taken
+// once it completed
+struct TxRequest {
+  long line_bits;
+  long payload_bits;
+  int from;
+  int to;
+  bool stopped;
+};
+
+// Each switch of a running side lands at a boundary no earlier than the line position at its
+// request, and no later than the end of the superframe that holds the next payload bit after it
+void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
+                       const std::vector<TxSuperframe>& found, const std::vector<TxRequest>& requests) {
+  for (const TxRequest& request : requests) {
+    if (request.stopped || request.from == request.to) continue;
+    long change = -1;
+    for (size_t i = 1; i < found.size() && change < 0; ++i)
+      if (found[i].start >= request.line_bits && found[i].profile == request.to && found[i - 1].profile == request.from)
+        change = found[i].start;
+    long latest = -1;
+    for (size_t i = 0; i + 1 < found.size(); ++i) {
+      long need = 8L * profiles[found[i].profile].k() - framer.aw_len;
+      if (found[i].payload <= request.payload_bits && request.payload_bits < found[i].payload + need)
+        latest = found[i + 1].start;
+    }
+    std::string what = "switch from profile " + std::to_string(request.from) + " to " + std::to_string(request.to) +
+                       " requested at line bit " + std::to_string(request.line_bits) + " with " +
+                       std::to_string(request.payload_bits) + " payload bits taken";
+    b.check(change >= 0, what + ": not seen on the line");
+    if (change >= 0 && latest >= 0)
+      b.check(change <= latest, what + ": new profile starts at line bit " + std::to_string(change) +
+                                    ", the boundary was due by line bit " + std::to_string(latest));
+  }
+}
+
 // Transmit profile switches and enable toggles under backpressure and payload gaps
 
 void tx_switch_backpressure(Bench& b, const Options&) {
@@ -726,14 +842,7 @@ void tx_switch_backpressure(Bench& b, const Options&) {
   int current = 0;
 
   // Requests with the line position and payload taken when they were written
-  struct Request {
-    long line_bits;
-    long payload_bits;
-    int from;
-    int to;
-    bool stopped;
-  };
-  std::vector<Request> requests;
+  std::vector<TxRequest> requests;
   std::vector<long> runs = {0};
   std::vector<long> cancel_payload;
   b.clear_records();
@@ -782,8 +891,9 @@ void tx_switch_backpressure(Bench& b, const Options&) {
 
     // Switch, now and then to the profile already active
     int to = below(b.rng, 5) == 0 ? current : (current + 1 + static_cast<int>(below(b.rng, 2))) % 3;
-    Request request{static_cast<long>(b.txc.line.size()), static_cast<long>(b.txp.taken.size()), current, to, !running};
+    TxRequest request{static_cast<long>(b.txc.line.size()), 0, current, to, !running};
     b.write(kRegTxSelect, static_cast<uint32_t>(to));
+    request.payload_bits = static_cast<long>(b.txp.taken.size());
     long end = b.cycle + 400000;
     while (b.read(kRegStatus) & kStTxSwitchPending) {
       b.require(b.cycle < end, "transmit switch never completed");
@@ -811,7 +921,8 @@ void tx_switch_backpressure(Bench& b, const Options&) {
   b.txp.on = false;
   b.run(200);
 
-  TxLine checked = check_tx_runs(b, profiles, framer, "switch");
+  std::vector<long> restarts(runs.begin() + 1, runs.end());
+  TxLine checked = check_tx_runs(b, profiles, framer, "switch", restarts);
   const std::vector<TxSuperframe>& found = checked.superframes;
   for (size_t r = 1; r < runs.size(); ++r)
     b.check(std::find(checked.restarts.begin(), checked.restarts.end(), runs[r]) != checked.restarts.end(),
@@ -833,28 +944,7 @@ void tx_switch_backpressure(Bench& b, const Options&) {
   std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %d cancelled stops, %d long holds\n",
               found.size(), runs.size(), requests.size(), stops, cancels, pressure.holds);
 
-  // Each switch of a running side lands at a boundary no earlier than the line position at its
-  // request, and no later than the end of the superframe that holds the next payload bit then
-  for (const Request& request : requests) {
-    if (request.stopped || request.from == request.to) continue;
-    long change = -1;
-    for (size_t i = 1; i < found.size() && change < 0; ++i)
-      if (found[i].start >= request.line_bits && found[i].profile == request.to && found[i - 1].profile == request.from)
-        change = found[i].start;
-    long latest = -1;
-    for (size_t i = 0; i + 1 < found.size(); ++i) {
-      long need = 8L * profiles[found[i].profile].k() - framer.aw_len;
-      if (found[i].payload <= request.payload_bits && request.payload_bits < found[i].payload + need)
-        latest = found[i + 1].start;
-    }
-    std::string what = "switch from profile " + std::to_string(request.from) + " to " + std::to_string(request.to) +
-                       " requested at line bit " + std::to_string(request.line_bits) + " with " +
-                       std::to_string(request.payload_bits) + " payload bits taken";
-    b.check(change >= 0, what + ": not seen on the line");
-    if (change >= 0 && latest >= 0)
-      b.check(change <= latest, what + ": new profile starts at line bit " + std::to_string(change) +
-                                    ", the boundary was due by line bit " + std::to_string(latest));
-  }
+  check_tx_switches(b, profiles, framer, found, requests);
 }
 
 // Receive enable cleared at random times with the input running
@@ -1222,11 +1312,13 @@ void regs_traffic(Bench& b, const Options&) {
   if (irq_clear[1] < 0) b.check(((status & kIrqLockLost) != 0) == (want.losses > 0), "LOCK_LOST never cleared");
 }
 
-// Receive switches requested in the last superframe before a boundary, under backpressure
+// Receive switches requested in the last superframe before a boundary, under backpressure, and
+// with the transmit side switching at random times beside them
 
-void rx_switch_traffic(Bench& b, const Options&) {
+void switch_traffic(Bench& b, bool transmit) {
   b.reset_and_wait_ready();
   Pressure pressure;
+  pressure.transmit = transmit;
   std::vector<czf::Profile> profiles;
   while (profiles.size() < 3) {
     czf::Profile candidate = random_profile(b.data_rng, 140, 1024, 4096);
@@ -1244,6 +1336,7 @@ void rx_switch_traffic(Bench& b, const Options&) {
     load(b, p, profiles[p]);
   }
   b.select(false, 0);
+  if (transmit) b.select(true, 0);
 
   // Segments of one profile each, the first profile again now and then
   std::vector<int> order = {0};
@@ -1283,8 +1376,9 @@ void rx_switch_traffic(Bench& b, const Options&) {
     Request request;
     request.earliest = (last + framer.aw_len - 1) / kLine + 14;
     request.latest = word_end - 3;
-    b.require(request.latest > request.earliest, "superframe too short for a request window");
-    request.target = request.earliest + static_cast<long>(below(b.rng, static_cast<uint64_t>(request.latest - request.earliest)));
+    b.require(request.latest - 6 > request.earliest, "superframe too short for a request window");
+    request.target =
+        request.earliest + static_cast<long>(below(b.rng, static_cast<uint64_t>(request.latest - 6 - request.earliest)));
     request.to = order[i + 1];
     request.done = false;
     requests.push_back(request);
@@ -1294,6 +1388,9 @@ void rx_switch_traffic(Bench& b, const Options&) {
   Profiles candidates = {&profiles[0], &profiles[1], &profiles[2]};
 
   int made = 0;
+  std::vector<TxRequest> tx_requests;
+  int tx_current = 0;
+  long next_tx = 500;
   auto during = [&] {
     for (Request& request : requests) {
       if (request.done || static_cast<long>(b.llr.taken.size()) < request.target) continue;
@@ -1305,20 +1402,202 @@ void rx_switch_traffic(Bench& b, const Options&) {
                 "request landed after beat " + std::to_string(request.latest));
       ++made;
     }
+
+    // Transmit switch whenever none is pending
+    if (transmit && b.cycle >= next_tx) {
+      next_tx = b.cycle + 300 + static_cast<long>(below(b.rng, 3000));
+      if (!(b.read(kRegStatus) & kStTxSwitchPending)) {
+        int to = below(b.rng, 5) == 0 ? tx_current : (tx_current + 1 + static_cast<int>(below(b.rng, 2))) % 3;
+        TxRequest request{static_cast<long>(b.txc.line.size()), 0, tx_current, to, false};
+        b.write(kRegTxSelect, static_cast<uint32_t>(to));
+        request.payload_bits = static_cast<long>(b.txp.taken.size());
+        tx_requests.push_back(request);
+        tx_current = to;
+      }
+    }
   };
   b.clear_records();
   b.write(kRegIrqStatus, kIrqAll);
   b.write(kRegCmd, 2);
-  b.write(kRegCtrl, 2);
+  const uint32_t ctrl = transmit ? 3 : 2;
+  b.write(kRegCtrl, ctrl);
+  b.txp.on = transmit;
   std::printf("  segments of profiles %d %d %d %d\n", order[0], order[1], order[2], order[3]);
-  Want want = receive_round(b, pressure, candidates, framer, beats, sent, 2, "switches", switches, during);
+  Want want = receive_round(b, pressure, candidates, framer, beats, sent, ctrl, "switches", switches, during);
   b.require(want.losses == 0 && want.locks == 1, "setup: the model did not stay in lock across the switches");
   b.check(made == static_cast<int>(requests.size()), std::to_string(made) + " switch requests made");
   uint32_t status = b.read(kRegStatus);
   b.check(rx_active_of(status) == order.back() && !(status & kStRxSwitchPending),
           "STATUS after the switches: " + hex(status));
   b.check(b.read(kRegIrqStatus) & kIrqRxSwitchDone, "RX_SWITCH_DONE not set");
+
+  // Transmit line across its own switches
+  if (transmit) {
+    b.write(kRegCtrl, 0);
+    b.wait_status(kStTxIdle | kStTxSwitchPending, kStTxIdle, 400000, "TX_IDLE at the end");
+    b.txp.on = false;
+    b.run(200);
+    TxLine line_seen = check_tx_runs(b, profiles, framer, "transmit");
+    b.check(line_seen.restarts.empty(), "transmit side stopped during the run");
+    check_tx_switches(b, profiles, framer, line_seen.superframes, tx_requests);
+    b.check(tx_active_of(b.read(kRegStatus)) == tx_current, "TX_ACTIVE after the transmit switches");
+    std::printf("  %zu transmit switches over %zu superframes\n", tx_requests.size(), line_seen.superframes.size());
+  }
   std::printf("  %d long holds\n", pressure.holds);
+}
+
+void rx_switch_traffic(Bench& b, const Options&) { switch_traffic(b, false); }
+void switch_both_sides(Bench& b, const Options&) { switch_traffic(b, true); }
+
+// Receive switch requested in hunt after a loss of lock, while the cores still decode
+
+void rx_switch_hunt(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  Pressure pressure;
+  czf::Profile first = random_profile(b.data_rng, 140, 512, 2048);
+  first.iter_limit = 12 + static_cast<int>(below(b.data_rng, 5));
+  czf::Profile second;
+  do second = random_profile(b.data_rng, 140, 256, 2048);
+  while (second.n() == first.n());
+  czf::FramerSettings framer = random_framer(b.data_rng, std::min(first.k(), second.k()));
+  std::printf("  first: %s\n  second: %s\n  %s\n", describe(first).c_str(), describe(second).c_str(),
+              describe(framer).c_str());
+  b.write_framer(framer);
+  load(b, 1, first);
+  load(b, 2, second);
+  b.select(false, 1);
+
+  for (int round = 0; round < 2; ++round) {
+    const czf::Profile& from = round == 0 ? first : second;
+    const czf::Profile& to = round == 0 ? second : first;
+    std::string label = "round " + std::to_string(round);
+
+    // Hard codewords in lock, enough missed words to lose it, then random data
+    Line line;
+    add_junk(line, static_cast<long>(below(b.data_rng, 2 * kLine)), b.data_rng);
+    for (int s = 0; s < framer.presync + 3; ++s) {
+      add_superframe(line, from, framer, below(b.data_rng, 2) ? Piece::kSmall : Piece::kAwgn, 1.0, b.data_rng);
+      set_word_errors(line, framer, 0, b.data_rng);
+    }
+    for (int s = 0; s < framer.loss; ++s) add_superframe(line, from, framer, Piece::kMissedWord, 0, b.data_rng);
+    long hunt_end = static_cast<long>(line.llr.size()) + framer.aw_len + 12L * kLine;
+    add_junk(line, hunt_end - static_cast<long>(line.llr.size()) + static_cast<long>(below(b.data_rng, 8 * kLine)),
+             b.data_rng);
+    const size_t gate = line.llr.size() / kLine;
+    line.llr.resize(gate * kLine);
+
+    // The new profile's line from the beat after the switch
+    add_junk(line, static_cast<long>(below(b.data_rng, 3 * kLine)), b.data_rng);
+    for (int s = 0; s < framer.presync + 6; ++s) add_superframe(line, to, framer, Piece::kNoiseless, 0, b.data_rng);
+    std::vector<Llrs> beats = to_beats(line.llr, b.data_rng);
+    size_t sent = cut_point(b, line, 3);
+
+    // Old line up to the gate, then the switch with the input idle
+    b.clear_records();
+    b.write(kRegIrqStatus, kIrqAll);
+    b.write(kRegCmd, 2);
+    b.write(kRegCtrl, 2);
+    b.llr.queue.assign(beats.begin(), beats.begin() + static_cast<long>(gate));
+    b.llr.on = true;
+    pressure.on = true;
+    b.require(run_until(b, pressure, [&] { return b.llr.queue.empty() && !b.llr.valid; }, 400000),
+              label + ": old line not taken");
+    b.llr.on = false;
+    uint32_t status = b.read(kRegStatus);
+    std::printf("  %s: %zu beats taken, %zu packets out, STATUS %s at the request\n", label.c_str(),
+                b.llr.taken.size(), b.pay.packets.size(), hex(status).c_str());
+    b.check(rx_state_of(status) == 1, label + ": not in hunt at the request: STATUS " + hex(status));
+    b.write(kRegRxSelect, round == 0 ? 2u : 1u);
+    long end = b.cycle + 400000;
+    while (b.read(kRegStatus) & kStRxSwitchPending) {
+      b.require(b.cycle < end, label + ": receive switch never completed (" + b.describe() + ")");
+      run_for(b, pressure, 40);
+    }
+    release(b, pressure);
+    receive_round(b, pressure, {&from, &to}, framer, beats, sent, 2, label, {{gate, &to}});
+  }
+  std::printf("  %d long holds\n", pressure.holds);
+}
+
+// Reset at a random time of random traffic, then a clean run against the model
+
+void reset_random(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  Pressure pressure;
+  pressure.transmit = true;
+  for (int round = 0; round < 3; ++round) {
+    std::string label = "round " + std::to_string(round);
+    czf::Profile profile = random_profile(b.data_rng, 140, 256, 2048);
+    czf::FramerSettings framer = random_framer(b.data_rng, profile.k());
+    int slot = static_cast<int>(below(b.rng, 4));
+    std::printf("  %s: profile %d: %s, %s\n", label.c_str(), slot, describe(profile).c_str(), describe(framer).c_str());
+    b.write_framer(framer);
+    load(b, slot, profile);
+    b.select(true, slot);
+    b.select(false, slot);
+
+    // Traffic on both sides, stopped by a reset at a random cycle
+    Line line = stress_line(b, profile, framer);
+    std::vector<Llrs> beats = to_beats(line.llr, b.data_rng);
+    b.clear_records();
+    b.write(kRegCtrl, 3);
+    b.txp.on = true;
+    b.llr.queue.assign(beats.begin(), beats.end());
+    b.llr.on = true;
+    pressure.on = true;
+    long length = 200 + static_cast<long>(below(b.rng, 6000));
+    int spare = (slot + 1) % 4;
+    bool side_action = below(b.rng, 2) == 0;
+    run_until(b, pressure, [&] { return length-- <= 0; }, 400000, [&] {
+      // Start a validation or a switch just before the reset now and then
+      if (side_action && length < 30) {
+        side_action = false;
+        b.write_profile(spare, profile);
+        b.apb_start(true, profile_reg(spare, kProfCommit), 1);
+      }
+    });
+    std::printf("  %s: reset at cycle %ld with %zu packets out and %zu beats taken\n", label.c_str(), b.cycle,
+                b.pay.packets.size(), b.llr.taken.size());
+    b.set_reset(true);
+    b.run(1 + static_cast<long>(below(b.rng, 20)));
+    release(b, pressure);
+    b.stop_streams();
+    b.clear_records();
+    b.set_reset(false);
+    b.wait_ready();
+
+    // Every register back at its reset value
+    uint32_t status = b.read(kRegStatus);
+    b.check(status == 0x00060098u, label + ": STATUS after reset " + hex(status));
+    b.check(b.read(kRegCtrl) == 0 && b.read(kRegIrqStatus) == 0 && b.read(kRegIrqEnable) == 0,
+            label + ": CTRL or interrupt registers not cleared by reset");
+    b.compare_stats(RegStats(), b.read_stats(), label + " after reset");
+    b.check((b.read(profile_reg(0, kProfStatus)) & 15) == czf::kBadZ, label + ": profile 0 status after reset");
+    for (int p = 1; p < 4; ++p) {
+      b.check((b.read(profile_reg(p, kProfStatus)) & 15) == czf::kUncommitted,
+              label + ": profile " + std::to_string(p) + " status after reset");
+      b.check(b.read(profile_reg(p, kProfZ)) == 0, label + ": profile " + std::to_string(p) + " Z after reset");
+    }
+    b.write_refused(kRegRxSelect, static_cast<uint32_t>(slot));
+    b.run(2000);
+    b.check(b.pay.packets.empty() && b.txc.line.empty(), label + ": output after reset without input");
+
+    // A clean receive round from scratch
+    b.write_framer(framer);
+    load(b, slot, profile);
+    b.select(false, slot);
+    Line clean = stress_line(b, profile, framer);
+    std::vector<Llrs> clean_beats = to_beats(clean.llr, b.data_rng);
+    size_t sent = cut_point(b, clean, 3);
+    b.write(kRegCtrl, 2);
+    pressure.transmit = false;
+    receive_round(b, pressure, {&profile}, framer, clean_beats, sent, 2, label);
+    pressure.transmit = true;
+    b.set_reset(true);
+    b.run(3);
+    b.set_reset(false);
+    b.wait_ready();
+  }
 }
 
 }  // namespace
@@ -1326,11 +1605,15 @@ void rx_switch_traffic(Bench& b, const Options&) {
 const std::vector<TestCase>& stress_tests() {
   static const std::vector<TestCase> tests = {
       {"stress_rx_profiles_backpressure", rx_profiles_backpressure, true, 1500000, Build::kLayout},
+      {"stress_rx_reconfigure_held_output", rx_reconfigure_held_output, true, 1500000, Build::kLayout},
       {"stress_loopback_profiles", loopback_profiles, true, 1500000, Build::kLayout},
       {"stress_tx_switch_backpressure", tx_switch_backpressure, true, 1500000, Build::kLayout},
       {"stress_rx_enable_toggles", rx_enable_toggles, true, 1500000, Build::kLayout},
       {"stress_regs_traffic", regs_traffic, true, 1500000, Build::kLayout},
       {"stress_rx_switch_traffic", rx_switch_traffic, true, 1500000, Build::kLayout},
+      {"stress_switch_both_sides", switch_both_sides, true, 1500000, Build::kLayout},
+      {"stress_rx_switch_hunt", rx_switch_hunt, true, 1500000, Build::kLayout},
+      {"stress_reset_random", reset_random, true, 1500000, Build::kLayout},
   };
   return tests;
 }
