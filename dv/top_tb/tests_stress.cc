@@ -153,7 +153,8 @@ czf::Profile random_profile(czf::Rng& rng, int min_k, long min_n, long max_n) {
     int z = 16 + static_cast<int>(below(rng, kZMax - 15));
     int mb = below(rng, 4) == 0 ? 4 + static_cast<int>(below(rng, 13)) : 4 + static_cast<int>(below(rng, 5));
     int nb = 2 * mb + static_cast<int>(below(rng, static_cast<uint64_t>(65 - 2 * mb)));
-    int column_weight = 1 + static_cast<int>(below(rng, static_cast<uint64_t>(std::min(4, mb))));
+    int heaviest = below(rng, 4) == 0 ? 8 : 4;
+    int column_weight = 1 + static_cast<int>(below(rng, static_cast<uint64_t>(std::min(heaviest, mb))));
     int iter_limit = 1 + static_cast<int>(below(rng, 16));
     if (static_cast<long>(z) * nb < min_n || static_cast<long>(z) * nb > max_n) continue;
     czf::Profile profile = make_profile(z, mb, nb, column_weight, rng, iter_limit);
@@ -498,7 +499,7 @@ Line stress_line(Bench& b, const czf::Profile& profile, const czf::FramerSetting
 
 // Receive side against random profiles, framer settings, noise and backpressure
 
-void rx_profiles_backpressure(Bench& b, const Options&) {
+void rx_profiles(Bench& b, long min_n, long max_n) {
   b.reset_and_wait_ready();
   Pressure pressure;
   const czf::Profile* active = nullptr;
@@ -506,7 +507,7 @@ void rx_profiles_backpressure(Bench& b, const Options&) {
   int slot = static_cast<int>(below(b.rng, 4));
   for (int round = 0; round < 4; ++round) {
     std::string label = "round " + std::to_string(round);
-    czf::Profile profile = random_profile(b.data_rng, 40, 128, 2048);
+    czf::Profile profile = random_profile(b.data_rng, 40, min_n, max_n);
     int k_limit = profile.k();
     if (active) k_limit = std::min(k_limit, active->k());
     czf::FramerSettings framer = random_framer(b.data_rng, k_limit);
@@ -584,7 +585,7 @@ void rx_reconfigure_held_output(Bench& b, const Options&) {
 
 // Transmit to receive through the line model, with a new profile and framer settings each round
 
-void loopback_profiles(Bench& b, const Options&) {
+void loopback(Bench& b, long min_n, long max_n, bool early_enable = false) {
   b.reset_and_wait_ready();
   Pressure pressure;
   pressure.transmit = true;
@@ -595,7 +596,7 @@ void loopback_profiles(Bench& b, const Options&) {
   b.clear_records();
   for (int round = 0; round < 3; ++round) {
     std::string label = "round " + std::to_string(round);
-    czf::Profile profile = random_profile(b.data_rng, 40, 256, 2048);
+    czf::Profile profile = random_profile(b.data_rng, 40, min_n, max_n);
     int k_limit = profile.k();
     if (active) k_limit = std::min(k_limit, active->k());
     czf::FramerSettings framer = random_framer(b.data_rng, k_limit);
@@ -608,8 +609,10 @@ void loopback_profiles(Bench& b, const Options&) {
     b.write_framer(framer);
     keep[slot] = profile;
     load(b, slot, keep[slot]);
-    b.select(true, slot);
-    b.select(false, slot);
+    if (!early_enable) {
+      b.select(true, slot);
+      b.select(false, slot);
+    }
     active = &keep[slot];
 
     // Feed the coded line back after a random lead, up to a cut in one of the last superframes.
@@ -633,12 +636,30 @@ void loopback_profiles(Bench& b, const Options&) {
     const size_t sent = static_cast<size_t>(cut / kLine);
     b.loop.limit = line_start + static_cast<long>(sent) * kLine - lead;
     b.loop.on = true;
-    b.write(kRegCtrl, 3);
+    if (early_enable) {
+      // Enable both sides while their switches are pending, and hold the input until the
+      // receive side has started
+      b.write(kRegTxSelect, static_cast<uint32_t>(slot));
+      b.write(kRegRxSelect, static_cast<uint32_t>(slot));
+      uint32_t status = b.read(kRegStatus);
+      b.write(kRegCtrl, 3);
+      std::printf("  %s: enabled with STATUS %s\n", label.c_str(), hex(status).c_str());
+    } else {
+      b.write(kRegCtrl, 3);
+    }
     b.txp.limit = -1;
     b.txp.on = true;
-    b.llr.on = true;
+    b.llr.on = !early_enable;
     pressure.on = true;
     long budget = 60000 + 60L * superframes * sf_bits / kLine;
+    if (early_enable) {
+      long end = b.cycle + 100000;
+      while (b.read(kRegStatus) & kStRxSwitchPending) {
+        b.require(b.cycle < end, label + ": receive switch never completed");
+        run_for(b, pressure, 20);
+      }
+      b.llr.on = true;
+    }
     b.require(run_until(b, pressure,
                         [&] {
                           return b.loop.used >= static_cast<size_t>(b.loop.limit) && b.llr.queue.empty() &&
@@ -678,6 +699,12 @@ void loopback_profiles(Bench& b, const Options&) {
   }
   std::printf("  %d long holds\n", pressure.holds);
 }
+
+void rx_profiles_backpressure(Bench& b, const Options&) { rx_profiles(b, 128, 2048); }
+void rx_short_codewords(Bench& b, const Options&) { rx_profiles(b, 128, 512); }
+void loopback_profiles(Bench& b, const Options&) { loopback(b, 256, 2048); }
+void loopback_short_codewords(Bench& b, const Options&) { loopback(b, 128, 320); }
+void loopback_enable_pending(Bench& b, const Options&) { loopback(b, 256, 2048, true); }
 
 // Transmit line runs: each run starts at a new line beat after an enable
 struct TxSuperframe {
@@ -1605,8 +1632,11 @@ void reset_random(Bench& b, const Options&) {
 const std::vector<TestCase>& stress_tests() {
   static const std::vector<TestCase> tests = {
       {"stress_rx_profiles_backpressure", rx_profiles_backpressure, true, 1500000, Build::kLayout},
+      {"stress_rx_short_codewords", rx_short_codewords, true, 1500000, Build::kLayout},
       {"stress_rx_reconfigure_held_output", rx_reconfigure_held_output, true, 1500000, Build::kLayout},
       {"stress_loopback_profiles", loopback_profiles, true, 1500000, Build::kLayout},
+      {"stress_loopback_short_codewords", loopback_short_codewords, true, 1500000, Build::kLayout},
+      {"stress_loopback_enable_pending", loopback_enable_pending, true, 1500000, Build::kLayout},
       {"stress_tx_switch_backpressure", tx_switch_backpressure, true, 1500000, Build::kLayout},
       {"stress_rx_enable_toggles", rx_enable_toggles, true, 1500000, Build::kLayout},
       {"stress_regs_traffic", regs_traffic, true, 1500000, Build::kLayout},
