@@ -845,13 +845,13 @@ void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, cons
 
 // Transmit profile switches and enable toggles under backpressure and payload gaps
 
-void tx_switch_backpressure(Bench& b, const Options&) {
+void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   b.reset_and_wait_ready();
   Pressure pressure;
   pressure.transmit = true;
   std::vector<czf::Profile> profiles;
   while (profiles.size() < 3) {
-    czf::Profile candidate = random_profile(b.data_rng, 140, 128, 2048);
+    czf::Profile candidate = random_profile(b.data_rng, min_k, min_n, max_n);
     bool distinct = true;
     for (const czf::Profile& other : profiles) distinct = distinct && other.n() != candidate.n();
     if (distinct) profiles.push_back(candidate);
@@ -942,9 +942,9 @@ void tx_switch_backpressure(Bench& b, const Options&) {
   }
 
   // Stop at a boundary with payload still offered
+  release(b, pressure);
   b.write(kRegCtrl, 0);
   b.wait_status(kStTxIdle, kStTxIdle, 400000, "TX_IDLE at the end");
-  release(b, pressure);
   b.txp.on = false;
   b.run(200);
 
@@ -972,6 +972,57 @@ void tx_switch_backpressure(Bench& b, const Options&) {
               found.size(), runs.size(), requests.size(), stops, cancels, pressure.holds);
 
   check_tx_switches(b, profiles, framer, found, requests);
+}
+
+void tx_switch_backpressure(Bench& b, const Options&) { tx_switches(b, 140, 128, 2048); }
+void tx_switch_short_codewords(Bench& b, const Options&) { tx_switches(b, 40, 128, 320); }
+
+// One short profile on the transmit side under payload gaps and line stalls. The profile
+// (Z 27, nb 10, n 270) is one a random run found wrong parity on.
+
+czf::Profile z27_n270_profile() {
+  czf::Profile profile;
+  profile.z = 27;
+  profile.mb = 4;
+  profile.nb = 10;
+  profile.iter_limit = 8;
+  profile.offset = 1;
+  const int order[4] = {1, 0, 3, 2};
+  const std::vector<std::vector<czf::Entry>> rows = {
+      {{0, 19}, {6, 7}, {2, 19}, {5, 18}, {4, 24}, {1, 12}, {7, 0}, {3, 21}},
+      {{5, 14}, {4, 22}, {0, 8}, {3, 14}, {7, 0}, {2, 14}, {1, 6}, {8, 0}},
+      {{3, 2}, {9, 0}, {4, 24}, {8, 0}, {6, 0}, {1, 7}, {2, 11}, {0, 3}, {5, 6}},
+      {{0, 20}, {4, 10}, {9, 0}, {1, 2}, {5, 20}, {6, 7}, {3, 13}, {2, 21}},
+  };
+  for (int r = 0; r < 4; ++r) {
+    profile.order[r] = order[r];
+    profile.weight[r] = static_cast<int>(rows[r].size());
+    for (size_t e = 0; e < rows[r].size(); ++e) profile.entry[r][e] = rows[r][e];
+  }
+  return profile;
+}
+
+void tx_z27_n270(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  Pressure pressure;
+  pressure.transmit = true;
+  std::vector<czf::Profile> profiles = {z27_n270_profile()};
+  b.require(czf::validate(profiles[0]) == czf::kValid, "Z 27 profile invalid in the model");
+  czf::FramerSettings framer = czf::default_framer_settings();
+  load(b, 2, profiles[0]);
+  b.select(true, 2);
+  b.clear_records();
+  b.write(kRegCtrl, 1);
+  b.txp.on = true;
+  pressure.on = true;
+  run_for(b, pressure, 25000);
+  release(b, pressure);
+  b.write(kRegCtrl, 0);
+  b.wait_status(kStTxIdle, kStTxIdle, 400000, "TX_IDLE");
+  b.txp.on = false;
+  b.run(200);
+  TxLine line = check_tx_runs(b, profiles, framer, "Z 27");
+  std::printf("  %zu superframes checked, %d long holds\n", line.superframes.size(), pressure.holds);
 }
 
 // Receive enable cleared at random times with the input running
@@ -1638,6 +1689,8 @@ const std::vector<TestCase>& stress_tests() {
       {"stress_loopback_short_codewords", loopback_short_codewords, true, 1500000, Build::kLayout},
       {"stress_loopback_enable_pending", loopback_enable_pending, true, 1500000, Build::kLayout},
       {"stress_tx_switch_backpressure", tx_switch_backpressure, true, 1500000, Build::kLayout},
+      {"stress_tx_switch_short_codewords", tx_switch_short_codewords, true, 1500000, Build::kLayout},
+      {"stress_tx_z27_n270", tx_z27_n270, true, 1500000, Build::kLayout},
       {"stress_rx_enable_toggles", rx_enable_toggles, true, 1500000, Build::kLayout},
       {"stress_regs_traffic", regs_traffic, true, 1500000, Build::kLayout},
       {"stress_rx_switch_traffic", rx_switch_traffic, true, 1500000, Build::kLayout},
