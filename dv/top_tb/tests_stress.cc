@@ -818,7 +818,9 @@ struct TxRequest {
 };
 
 // Each switch of a running side lands at a boundary no earlier than the line position at its
-// request, and no later than the end of the superframe that holds the next payload bit after it
+// request, and no later than the end of the superframe that holds the payload bit four beats
+// past the payload taken at it. The four beats allow for the cycles the request takes to reach the
+// transmit unit, because a superframe of a short profile passes in a few cycles.
 void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
                        const std::vector<TxSuperframe>& found, const std::vector<TxRequest>& requests) {
   for (const TxRequest& request : requests) {
@@ -830,8 +832,8 @@ void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, cons
     long latest = -1;
     for (size_t i = 0; i + 1 < found.size(); ++i) {
       long need = 8L * profiles[found[i].profile].k() - framer.aw_len;
-      if (found[i].payload <= request.payload_bits && request.payload_bits < found[i].payload + need)
-        latest = found[i + 1].start;
+      long due = request.payload_bits + 4 * kLine;
+      if (found[i].payload <= due && due < found[i].payload + need) latest = found[i + 1].start;
     }
     std::string what = "switch from profile " + std::to_string(request.from) + " to " + std::to_string(request.to) +
                        " requested at line bit " + std::to_string(request.line_bits) + " with " +
