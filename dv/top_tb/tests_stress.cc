@@ -205,7 +205,6 @@ enum class Piece { kAwgn, kNoiseless, kSmall, kMissedWord };
 struct Line {
   Llrs llr;
   std::vector<long> starts;
-  std::vector<const czf::Profile*> profiles;
 };
 
 void add_superframe(Line& line, const czf::Profile& profile, const czf::FramerSettings& framer, Piece piece,
@@ -229,7 +228,6 @@ void add_superframe(Line& line, const czf::Profile& profile, const czf::FramerSe
   if (piece == Piece::kMissedWord)
     for (int i = 0; i < framer.aw_len; ++i) llr[i] = framer.aw[i] ? 9 : -9;
   line.starts.push_back(static_cast<long>(line.llr.size()));
-  line.profiles.push_back(&profile);
   line.llr.insert(line.llr.end(), llr.begin(), llr.end());
 }
 
@@ -286,7 +284,6 @@ struct Switch {
 struct Want {
   std::vector<Expected> packets;
   std::vector<const czf::Profile*> profile_of;
-  std::vector<long> starts;
   std::vector<int> aw_errors;
   size_t early = 0;
   long locks = 0;
@@ -341,7 +338,6 @@ Want expect(Bench& b, const Profiles& profiles, const czf::FramerSettings& frame
     expect_superframe(*profile, framer.aw_len, sf.llr, index++, want.packets, want.stats);
     ++want.stats.superframes;
     want.stats.aw_errors += static_cast<uint64_t>(sf.aw_errors);
-    want.starts.push_back(start);
     want.aw_errors.push_back(sf.aw_errors);
     for (int c = 0; c < 8; ++c) {
       want.profile_of.push_back(profile);
@@ -373,7 +369,6 @@ void drop_optional(Want& want) {
   size_t keep = want.optional_from;
   want.packets.resize(keep);
   want.profile_of.resize(keep);
-  want.starts.resize(keep / 8);
   want.aw_errors.resize(keep / 8);
   --want.locks;
   czf::Stats stats;
@@ -870,7 +865,7 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   b.select(true, 0);
   int current = 0;
 
-  // Requests with the line position and payload taken when they were written
+  // Switch requests, run starts and the payload taken at each cancelled stop
   std::vector<TxRequest> requests;
   std::vector<long> runs = {0};
   std::vector<long> cancel_payload;
@@ -1120,11 +1115,9 @@ void rx_enable_toggles(Bench& b, const Options&) {
     if (losses_late < 0) losses_late = model.loss_count();
     size_t lowest = 0;
     size_t highest = 0;
-    std::vector<long> starts;
     for (const czf::RxSuperframe& sf : model.delivered()) {
       long start = locate_start(flat, sf, framer.aw_len);
       b.require(start >= 0, label + ": delivered superframe not found on the line");
-      starts.push_back(start);
       if (start + framer.aw_len <= (static_cast<long>(before) - 12) * kLine) ++lowest;
       if (start + framer.aw_len <= static_cast<long>(after) * kLine) ++highest;
     }
@@ -1629,7 +1622,7 @@ void reset_random(Bench& b, const Options&) {
     int spare = (slot + 1) % 4;
     bool side_action = below(b.rng, 2) == 0;
     run_until(b, pressure, [&] { return length-- <= 0; }, 400000, [&] {
-      // Start a validation or a switch just before the reset now and then
+      // Start a validation just before the reset now and then
       if (side_action && length < 30) {
         side_action = false;
         b.write_profile(spare, profile);
