@@ -727,50 +727,54 @@ TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const 
   b.check(!marks.empty() && marks.front() == 0, label + ": the line does not start with a superframe");
   long payload_at = 0;
   for (size_t i = 0; i < marks.size(); ++i) {
-    int which = -1;
-    bool ends_run = false;
-    if (i + 1 < marks.size()) {
+    // Candidates: a profile whose superframe spans the gap to the next mark, or one that ends a run
+    // there after zero bits up to a beat boundary, or for the last mark any profile that fits
+    std::vector<std::pair<int, bool>> candidates;
+    bool last = i + 1 == marks.size();
+    if (!last) {
       long gap = marks[i + 1] - marks[i];
       bool known = std::find(known_restarts.begin(), known_restarts.end(), marks[i + 1]) != known_restarts.end();
       for (size_t p = 0; p < profiles.size(); ++p)
-        if (8L * profiles[p].n() == gap) {
-          which = static_cast<int>(p);
-          ends_run = known;
-        }
-      if (which < 0 && marks[i + 1] % kLine == 0)
+        if (8L * profiles[p].n() == gap) candidates.push_back({static_cast<int>(p), known});
+      if (marks[i + 1] % kLine == 0)
         for (size_t p = 0; p < profiles.size(); ++p)
-          if ((marks[i] + 8L * profiles[p].n() + kLine - 1) / kLine * kLine == marks[i + 1]) {
-            which = static_cast<int>(p);
-            ends_run = true;
-          }
-      if (which < 0) {
+          if (8L * profiles[p].n() != gap &&
+              (marks[i] + 8L * profiles[p].n() + kLine - 1) / kLine * kLine == marks[i + 1])
+            candidates.push_back({static_cast<int>(p), true});
+      if (candidates.empty()) {
         b.check(false, label + ": superframe at line bit " + std::to_string(marks[i]) + " is " +
                            std::to_string(gap) + " bits long, which fits no profile");
         return out;
       }
     } else {
-      // The last superframe has no end mark, so take the profile whose superframe it matches best
-      long best = -1;
-      for (size_t p = 0; p < profiles.size(); ++p) {
-        long need = 8L * profiles[p].k() - framer.aw_len;
-        if (marks[i] + 8L * profiles[p].n() > line_end || payload_at + need > static_cast<long>(payload.size())) continue;
-        Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
-        Bits want = czf::tx_superframe(profiles[p], framer, chunk);
-        long wrong = 0;
-        for (size_t bit = 0; bit < want.size(); ++bit) wrong += want[bit] != line[marks[i] + static_cast<long>(bit)];
-        if (best < 0 || wrong < best) {
-          best = wrong;
-          which = static_cast<int>(p);
-        }
+      for (size_t p = 0; p < profiles.size(); ++p)
+        if (marks[i] + 8L * profiles[p].n() <= line_end) candidates.push_back({static_cast<int>(p), false});
+      if (candidates.empty()) break;
+    }
+
+    // Take the candidate the line matches best
+    int which = -1;
+    bool ends_run = false;
+    long best = -1;
+    for (const auto& candidate : candidates) {
+      long need = 8L * profiles[candidate.first].k() - framer.aw_len;
+      if (payload_at + need > static_cast<long>(payload.size())) continue;
+      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
+      Bits want = czf::tx_superframe(profiles[candidate.first], framer, chunk);
+      long wrong = 0;
+      for (size_t bit = 0; bit < want.size(); ++bit) wrong += want[bit] != line[marks[i] + static_cast<long>(bit)];
+      if (best < 0 || wrong < best) {
+        best = wrong;
+        which = candidate.first;
+        ends_run = candidate.second;
       }
-      if (which < 0) break;
+    }
+    if (which < 0) {
+      b.check(last, label + ": superframe at line bit " + std::to_string(marks[i]) + " needs payload not taken");
+      break;
     }
     const czf::Profile& profile = profiles[which];
     long need = 8L * profile.k() - framer.aw_len;
-    if (payload_at + need > static_cast<long>(payload.size())) {
-      b.check(false, label + ": superframe at line bit " + std::to_string(marks[i]) + " needs payload not taken");
-      break;
-    }
     Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
     Bits want = czf::tx_superframe(profile, framer, chunk);
     long wrong = 0;
