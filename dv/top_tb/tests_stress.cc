@@ -752,26 +752,37 @@ TxLine check_tx_runs(Bench& b, const std::vector<czf::Profile>& profiles, const 
       if (candidates.empty()) break;
     }
 
-    // Take the candidate the line matches best
+    // Take the candidate the line matches best. A run that ended exactly at a beat boundary leaves no
+    // gap, so a superframe there may also start a new run with the payload of the next beat.
     int which = -1;
     bool ends_run = false;
+    bool restarted = false;
     long best = -1;
-    for (const auto& candidate : candidates) {
-      long need = 8L * profiles[candidate.first].k() - framer.aw_len;
-      if (payload_at + need > static_cast<long>(payload.size())) continue;
-      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
-      Bits want = czf::tx_superframe(profiles[candidate.first], framer, chunk);
-      long wrong = 0;
-      for (size_t bit = 0; bit < want.size(); ++bit) wrong += want[bit] != line[marks[i] + static_cast<long>(bit)];
-      if (best < 0 || wrong < best) {
-        best = wrong;
-        which = candidate.first;
-        ends_run = candidate.second;
+    long aligned = (payload_at + kLine - 1) / kLine * kLine;
+    bool may_restart = !out.superframes.empty() && marks[i] % kLine == 0 && aligned != payload_at;
+    for (int restart = 0; restart <= (may_restart ? 1 : 0); ++restart)
+      for (const auto& candidate : candidates) {
+        long from = restart ? aligned : payload_at;
+        long need = 8L * profiles[candidate.first].k() - framer.aw_len;
+        if (from + need > static_cast<long>(payload.size())) continue;
+        Bits chunk(payload.begin() + from, payload.begin() + from + need);
+        Bits want = czf::tx_superframe(profiles[candidate.first], framer, chunk);
+        long wrong = 0;
+        for (size_t bit = 0; bit < want.size(); ++bit) wrong += want[bit] != line[marks[i] + static_cast<long>(bit)];
+        if (best < 0 || wrong < best) {
+          best = wrong;
+          which = candidate.first;
+          ends_run = candidate.second;
+          restarted = restart != 0;
+        }
       }
-    }
     if (which < 0) {
       b.check(last, label + ": superframe at line bit " + std::to_string(marks[i]) + " needs payload not taken");
       break;
+    }
+    if (restarted) {
+      out.restarts.push_back(marks[i]);
+      payload_at = aligned;
     }
     const czf::Profile& profile = profiles[which];
     long need = 8L * profile.k() - framer.aw_len;
@@ -1023,6 +1034,7 @@ void tx_z27_n270(Bench& b, const Options&) {
   b.txp.on = false;
   b.run(200);
   TxLine line = check_tx_runs(b, profiles, framer, "Z 27");
+  b.check(line.restarts.empty(), "transmit side restarted without a stop");
   std::printf("  %zu superframes checked, %d long holds\n", line.superframes.size(), pressure.holds);
 }
 
@@ -1327,6 +1339,7 @@ void regs_traffic(Bench& b, const Options&) {
   b.txp.on = false;
   b.run(200);
   TxLine tx = check_tx_runs(b, {profile}, framer, "registers tx");
+  b.check(tx.restarts.empty(), "transmit side restarted without a stop");
   snapshot(false);
   std::printf("  %d register accesses, %d refused, %zu snapshots, %zu superframes on the line\n", accesses, refusals,
               records.size(), tx.superframes.size());
