@@ -433,15 +433,16 @@ Want receive_round(Bench& b, Pressure& pressure, const Profiles& profiles, const
   compare_packets(b, early, b.pay.packets, label + " before more input");
 
   // Stop the side and complete the superframe in delivery
-  if (reconfigure) b.pay.hold = true;
   b.write(kRegCtrl, ctrl & ~2u);
   b.llr.queue.assign(beats.begin() + static_cast<long>(sent), beats.end());
   b.llr.on = true;
   b.wait_status(kStRxIdle, kStRxIdle, 100000 + 40L * static_cast<long>(beats.size()), label + ": RX_IDLE");
   stop_input(b);
 
-  // Change the settings while the last codewords wait in the block
+  // Change the settings while the last codewords wait in the block. The output is held only from
+  // here, because a held output stalls the framer before it can finish the superframe.
   if (reconfigure) {
+    b.pay.hold = true;
     reconfigure();
     b.run(static_cast<long>(below(b.rng, 3000)));
     b.pay.hold = false;
