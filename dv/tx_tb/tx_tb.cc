@@ -678,6 +678,46 @@ Result case_fixed_n128() {
   return rate_result(*bench, result, rate);
 }
 
+// Z = 17, n = 306 profile of the top-level short codeword stress run
+czf::Profile n306_profile() {
+  czf::Profile profile;
+  profile.z = 17;
+  profile.mb = 9;
+  profile.nb = 18;
+  profile.iter_limit = 9;
+  profile.offset = 4;
+  const std::vector<std::vector<czf::Entry>> rows = {
+      {{10, 0}, {9, 13}, {7, 11}}, {{10, 0}, {11, 0}, {0, 2}},  {{12, 0}, {11, 0}, {2, 8}},
+      {{13, 0}, {1, 0}, {12, 0}},  {{9, 0}, {13, 0}, {14, 0}},  {{4, 6}, {14, 0}, {15, 0}},
+      {{15, 0}, {16, 0}, {6, 8}},  {{5, 8}, {8, 0}, {17, 0}, {16, 0}}, {{17, 0}, {3, 0}, {9, 13}}};
+  const std::vector<int> order = {1, 5, 2, 7, 8, 6, 3, 4, 0};
+  for (int r = 0; r < profile.mb; r++) {
+    profile.order[r] = order[r];
+    profile.weight[r] = static_cast<int>(rows[r].size());
+    for (size_t e = 0; e < rows[r].size(); e++) profile.entry[r][e] = rows[r][e];
+  }
+  return profile;
+}
+
+// Beats that each hold a parity tail, a run and a parity head, with payload gaps and line stalls
+Result case_n306_gaps() {
+  czf::Rng rng(txtb::named_seed("seed_tx_n306_gaps_framer"));
+  const int rounds = 4;
+  const long superframes = 100;
+  Result result;
+  czf::Profile profile = n306_profile();
+  if (!valid_or_fail(profile, &result)) return result;
+  czf::FramerSettings framer = txtb::framer_settings(63, rng);
+  for (int round = 0; round < rounds && result.pass; round++) {
+    std::string seed = "seed_tx_n306_gaps_" + std::to_string(round);
+    result = run_profile(seed, profile, framer, superframes, 0.5, 0.95);
+    std::printf("  round %d of %d: %ld superframes %s\n", round + 1, rounds, superframes,
+                result.pass ? "match the model" : "differ");
+    if (!result.pass) result.detail = seed + ": " + result.detail;
+  }
+  return result;
+}
+
 const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false},
                                                      {17, 7, 15, 8, false, true},
                                                      {24, 4, 8, 4, false, false},
@@ -748,6 +788,7 @@ int main(int argc, char** argv) {
         {"random_short", [] { return case_random_short(32); }},
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
         {"start_rate", [] { return case_start_rate(kStartShapesFull); }},
+        {"n306_gaps", case_n306_gaps},
     };
   } else {
     cases = {
@@ -777,6 +818,7 @@ int main(int argc, char** argv) {
         {"random_short", [] { return case_random_short(32); }},
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
         {"start_rate", [] { return case_start_rate(kStartShapesLayout); }},
+        {"n306_gaps", case_n306_gaps},
     };
   }
 
