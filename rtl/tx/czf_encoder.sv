@@ -23,6 +23,7 @@ module czf_encoder
     output logic [1:0]                                bank_valid,
     output logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank,
     input  logic [1:0]                                bank_release,
+    output logic [1:0]                                bank_fill,
 
     output logic busy
 );
@@ -643,6 +644,9 @@ module czf_encoder
   assign bank_free = !bank_valid[bank_sel] || bank_release[bank_sel];
   assign p1_move   = p1_v && bank_free;
 
+  // Name the bank that the waiting parity goes to next
+  assign bank_fill = {p1_v && bank_sel, p1_v && !bank_sel};
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) p1_v <= 1'b0;
     else if (capture) p1_v <= 1'b1;
@@ -742,6 +746,8 @@ module czf_encoder
   assert property (@(posedge clk) disable iff (!rst_n) p1_move |-> bank_free);
   assert property (@(posedge clk) disable iff (!rst_n) (bank_release & ~bank_valid) == '0)
   else $error("czf_encoder: release of an empty bank");
+  assert property (@(posedge clk) disable iff (!rst_n) (bank_release & bank_fill) != '0 |-> p1_move)
+  else $error("czf_encoder: bank named for the waiting parity released but not refilled");
   assert property (@(posedge clk) disable iff (!rst_n) busy |-> 32'(z_q) <= Z_MAX)
   else $error("czf_encoder: Z above Z_MAX");
   assert property (@(posedge clk) disable iff (!rst_n) sched_valid |-> 32'(sched_index) < WEIGHT)

@@ -47,6 +47,7 @@ module czf_tx
   logic [1:0] bank_valid;
   logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank;
   logic [1:0] bank_release;
+  logic [1:0] bank_fill;
 
   logic short_valid;
   logic short_ready;
@@ -97,6 +98,7 @@ module czf_tx
       .bank_valid(bank_valid),
       .bank(bank),
       .bank_release(bank_release),
+      .bank_fill(bank_fill),
       .busy(encoder_busy)
   );
 
@@ -135,6 +137,7 @@ module czf_tx
       .bank_valid(bank_valid),
       .bank(bank),
       .bank_release(bank_release),
+      .bank_fill(bank_fill),
       .short_valid(short_valid),
       .short_ready(short_ready),
       .short_par(short_par),

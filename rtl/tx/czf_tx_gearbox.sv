@@ -23,6 +23,7 @@ module czf_tx_gearbox
     input  logic [1:0]                                bank_valid,
     input  logic [1:0][CFG.MB_MAX-1:0][CFG.Z_MAX-1:0] bank,
     output logic [1:0]                                bank_release,
+    input  logic [1:0]                                bank_fill,
 
     input  logic                                   short_valid,
     output logic                                   short_ready,
@@ -131,6 +132,7 @@ module czf_tx_gearbox
   logic use_parity;
   logic last_op;
   logic bank_ok;
+  logic [1:0] bank_live;
   logic g1_fire;
   off_t piece_hi;
   off_t head_hi;
@@ -175,8 +177,8 @@ module czf_tx_gearbox
       base_off   = off_t'({1'b0, head.sys_hi});
     end
     head_hi = off_t'({1'b0, head.suf_hi});
-    if (both) bank_ok = bank_valid[bank_sel] && bank_valid[!bank_sel];
-    else bank_ok = bank_valid[bank_sel];
+    if (both) bank_ok = bank_live[bank_sel] && bank_live[!bank_sel];
+    else bank_ok = bank_live[bank_sel];
     g1_fire = head_valid && prime_ok && g_adv && (!use_parity || bank_ok) &&
         (!head.short_cw || short_valid);
 
@@ -339,6 +341,11 @@ module czf_tx_gearbox
   assign g_adv = !(g2_v && g2_emit && m_axis_txc_tvalid && !m_axis_txc_tready);
   assign bank_release = (g2_v && g_adv) ? g2_release : '0;
 
+  // A bank released by the piece in G2 still shows valid in this cycle. The
+  // piece in G1 may take it only if the encoder refills it at the same edge,
+  // because G2 would otherwise place the parity of the codeword before.
+  assign bank_live = bank_valid & (~(g2_v ? g2_release : 2'b00) | bank_fill);
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc <= '0;
@@ -384,8 +391,14 @@ module czf_tx_gearbox
 
   // Queue and parity bank
   assert property (@(posedge clk) disable iff (!rst_n)
-      g1_fire && use_parity |-> bank_valid[bank_sel] && (!both || bank_valid[!bank_sel]))
+      g1_fire && use_parity |-> bank_live[bank_sel] && (!both || bank_live[!bank_sel]))
   else $error("czf_tx_gearbox: parity placed from a stale bank");
+
+  // A bank stays valid while a piece in G2 reads it
+  for (genvar i = 0; i < PLACERS; i++) begin : g_check_read
+    assert property (@(posedge clk) disable iff (!rst_n) g2_v && g2_en[i] |-> bank_valid[g2_bank[i]])
+    else $error("czf_tx_gearbox: placer %0d reads a bank that is not valid", i);
+  end
 
   // A parity tail and a parity head never claim the same placer
   for (genvar i = 0; i < PLACERS; i++) begin : g_check_share
