@@ -114,6 +114,15 @@ from the ninth on are at least 64 bits wide. Because the whole run holds at
 least 64 bits, the two parts never need more than the 17 placers. Such a piece
 can only occur below Z = 64, and it takes one cycle there.
 
+A bank that the piece in the second gearbox stage releases still reads as
+valid in that cycle. The piece behind it takes that bank only when the encoder
+names it in ``bank_fill`` as the bank for its waiting parity, because the
+encoder then writes it at the same edge. Otherwise the second stage would
+place the parity of the codeword before. This happens, for example, when
+consecutive beats each hold a parity tail, a run and a parity head, and the
+second beat's payload arrives late enough that its codeword is still in the
+encoder.
+
 Short codewords
 ~~~~~~~~~~~~~~~
 
@@ -549,3 +558,7 @@ with ``mb`` = 4. ``z36_rate`` runs in the layout build only.
    * - ``random_events_a`` to ``_c``
      - Three seeds of 100 random runs, switches, stops, cancelled stops,
        stops while held and alignment word changes, under random backpressure
+   * - ``n306_gaps``
+     - Four seeds of 100 superframes of a Z = 17, n = 306 profile, with
+       payload offered in half of the cycles and the line ready in 95 % of
+       them, so that every beat holds a parity tail, a run and a parity head
