@@ -718,6 +718,29 @@ Result case_n306_gaps() {
   return result;
 }
 
+// Stops after one to eight superframes and a short delay while the source offers payload in 30 % of the cycles
+Result case_slow_source_stops() {
+  czf::Rng rng(txtb::named_seed("seed_tx_slow_source_stops_profile"));
+  ProfileShape shape{18, 10, 20, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench("seed_tx_slow_source_stops", profile, txtb::framer_settings(120, rng));
+  bench->offer_rate = 0.3;
+  bench->ready_rate = 0.9;
+  for (int stop = 0; stop < 40 && !bench->failed(); stop++) {
+    int superframes = 1 + stop % 8;
+    int delay = 3 * (stop / 8);
+    bench->enable();
+    bench->run_superframes(superframes, kWatchdog);
+    for (int i = 0; i < delay; i++) bench->step();
+    bool stopped = bench->stop(20000);
+    std::printf("  stop %d, %d superframes and %d cycles in: %s\n", stop + 1, superframes, delay,
+                stopped ? "idle" : "not idle");
+  }
+  return finish(*bench, result);
+}
+
 const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false},
                                                      {17, 7, 15, 8, false, true},
                                                      {24, 4, 8, 4, false, false},
@@ -789,6 +812,7 @@ int main(int argc, char** argv) {
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
         {"start_rate", [] { return case_start_rate(kStartShapesFull); }},
         {"n306_gaps", case_n306_gaps},
+        {"slow_source_stops", case_slow_source_stops},
     };
   } else {
     cases = {
@@ -819,6 +843,7 @@ int main(int argc, char** argv) {
         {"random_events_short", [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
         {"start_rate", [] { return case_start_rate(kStartShapesLayout); }},
         {"n306_gaps", case_n306_gaps},
+        {"slow_source_stops", case_slow_source_stops},
     };
   }
 
