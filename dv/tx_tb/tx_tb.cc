@@ -679,6 +679,69 @@ Result case_fixed_n128() {
   return rate_result(*bench, result, rate);
 }
 
+// Z = 17, n = 306 profile of the top-level short codeword stress run
+czf::Profile n306_profile() {
+  czf::Profile profile;
+  profile.z = 17;
+  profile.mb = 9;
+  profile.nb = 18;
+  profile.iter_limit = 9;
+  profile.offset = 4;
+  const std::vector<std::vector<czf::Entry>> rows = {
+      {{10, 0}, {9, 13}, {7, 11}}, {{10, 0}, {11, 0}, {0, 2}},  {{12, 0}, {11, 0}, {2, 8}},
+      {{13, 0}, {1, 0}, {12, 0}},  {{9, 0}, {13, 0}, {14, 0}},  {{4, 6}, {14, 0}, {15, 0}},
+      {{15, 0}, {16, 0}, {6, 8}},  {{5, 8}, {8, 0}, {17, 0}, {16, 0}}, {{17, 0}, {3, 0}, {9, 13}}};
+  const std::vector<int> order = {1, 5, 2, 7, 8, 6, 3, 4, 0};
+  for (int r = 0; r < profile.mb; r++) {
+    profile.order[r] = order[r];
+    profile.weight[r] = static_cast<int>(rows[r].size());
+    for (size_t e = 0; e < rows[r].size(); e++) profile.entry[r][e] = rows[r][e];
+  }
+  return profile;
+}
+
+// Beats that each hold a parity tail, a run and a parity head, with payload gaps and line stalls
+Result case_n306_gaps() {
+  czf::Rng rng(txtb::named_seed("seed_tx_n306_gaps_framer"));
+  const int rounds = 4;
+  const long superframes = 100;
+  Result result;
+  czf::Profile profile = n306_profile();
+  if (!valid_or_fail(profile, &result)) return result;
+  czf::FramerSettings framer = txtb::framer_settings(63, rng);
+  for (int round = 0; round < rounds && result.pass; round++) {
+    std::string seed = "seed_tx_n306_gaps_" + std::to_string(round);
+    result = run_profile(seed, profile, framer, superframes, 0.5, 0.95);
+    std::printf("  round %d of %d: %ld superframes %s\n", round + 1, rounds, superframes,
+                result.pass ? "match the model" : "differ");
+    if (!result.pass) result.detail = seed + ": " + result.detail;
+  }
+  return result;
+}
+
+// Stops after one to eight superframes and a short delay while the source offers payload in 30 % of the cycles
+Result case_slow_source_stops() {
+  czf::Rng rng(txtb::named_seed("seed_tx_slow_source_stops_profile"));
+  ProfileShape shape{18, 10, 20, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_bench("seed_tx_slow_source_stops", profile, txtb::framer_settings(120, rng));
+  bench->offer_rate = 0.3;
+  bench->ready_rate = 0.9;
+  for (int stop = 0; stop < 40 && !bench->failed(); stop++) {
+    int superframes = 1 + stop % 8;
+    int delay = 3 * (stop / 8);
+    bench->enable();
+    bench->run_superframes(superframes, kWatchdog);
+    for (int i = 0; i < delay; i++) bench->step();
+    bool stopped = bench->stop(20000);
+    std::printf("  stop %d, %d superframes and %d cycles in: %s\n", stop + 1, superframes, delay,
+                stopped ? "idle" : "not idle");
+  }
+  return finish(*bench, result);
+}
+
 const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false},
                                                      {17, 7, 15, 8, false, true},
                                                      {24, 4, 8, 4, false, false},
@@ -731,6 +794,8 @@ void add_short_cases(CaseList& cases, const BuildSet& set) {
                        {"random_events_short",
                         [] { return case_random_events("seed_tx_random_events_short", kShortEventShapes, 100); }},
                        {"start_rate", [set] { return case_start_rate(set.start_shapes); }},
+                       {"n306_gaps", case_n306_gaps},
+                       {"slow_source_stops", case_slow_source_stops},
                    });
 }
 
