@@ -18,7 +18,7 @@ namespace top_tb { const std::vector<TestCase>& long_tests(); }
 namespace top_tb { const std::vector<TestCase>& stress_tests(); }
 
 // Cases listed as known issues in the README
-static const std::set<std::string> kExpectedFailures = {"stress_loopback_short_codewords", "stress_tx_z27_n270"};
+static const std::set<std::string> kExpectedFailures = {};
 
 // Place a case that its file leaves unmarked. Register cases stay on the full-size build until
 // they are marked, because the layout build starts with no profile on either side.
