@@ -445,7 +445,10 @@ module czf_tx_framer
   logic [1:0] fifo_count;
   logic accept_en;
 
-  assign accept_en = (mode_q != SEQ_IDLE);
+  // Keep taking payload while a planned piece waits for it. The piece that
+  // stops the side is planned as the sequencer goes idle, and it can still
+  // need the end of the last codeword's run.
+  assign accept_en = (mode_q != SEQ_IDLE) || plan_v;
   assign fifo_in_valid = s_axis_txp_tvalid && s_axis_txp_tready;
   assign s_axis_txp_tready = fifo_in_ready && accept_en;
 
