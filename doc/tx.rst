@@ -252,7 +252,9 @@ framer starts the new profile's superframe at the kept position, so the line
 stays contiguous. If ``tx_enable`` was cleared while the side was held, the
 partial beat is closed with zeros, the rest of a partly used payload beat is
 dropped and the side stops. A stopped side starts again at bit 0 of a new
-beat.
+beat. The piece that stops the side can hold the end of the run of codeword 7,
+so ``s_axis_txp_tready`` stays available until that piece has its payload.
+Payload beats taken after it are kept for the next start.
 
 The framer plans the first piece of the next superframe before its payload
 arrives. While that piece still waits for payload, no bit of the superframe has
@@ -562,3 +564,7 @@ with ``mb`` = 4. ``z36_rate`` runs in the layout build only.
      - Four seeds of 100 superframes of a Z = 17, n = 306 profile, with
        payload offered in half of the cycles and the line ready in 95 % of
        them, so that every beat holds a parity tail, a run and a parity head
+   * - ``slow_source_stops``
+     - 40 stops after one to eight superframes of a Z = 18, n = 360 profile,
+       with payload offered in 30 % of the cycles, each stop given 20,000
+       cycles to reach ``tx_idle``
