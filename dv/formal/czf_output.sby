@@ -2,6 +2,7 @@
 release
 packets
 progress
+steps
 drain
 cover
 
@@ -11,9 +12,11 @@ release: depth 3
 packets: mode prove
 packets: depth 3
 progress: mode bmc
-progress: depth 19
+progress: depth 20
+steps: mode bmc
+steps: depth 8
 drain: mode bmc
-drain: depth 9
+drain: depth 10
 cover: mode cover
 cover: depth 20
 
@@ -21,6 +24,7 @@ cover: depth 20
 release: smtbmc boolector
 packets: smtbmc boolector
 progress: abc bmc3
+steps: abc bmc3
 drain: abc bmc3
 cover: smtbmc yices
 
@@ -28,6 +32,7 @@ cover: smtbmc yices
 release: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 packets: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_RELEASE=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 progress: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PROGRESS=1 -G CHECK_GAP=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
+steps: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PROGRESS=1 -G CHECK_WAIT=0 -G CHECK_GAP=0 -G CHECK_STEPS=1 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 drain: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PROGRESS=1 -G CHECK_WAIT=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 cover: read_slang --no-implicit-memories -D CZF_LAYOUT -G CHECK_PACKETS=0 --top czf_output_formal czf_pkg.sv czf_fifo.sv czf_output.sv czf_output_formal.sv
 prep -top czf_output_formal

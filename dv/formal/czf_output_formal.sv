@@ -9,8 +9,11 @@ module czf_output_formal
     parameter bit CHECK_PROGRESS = 1'b0,
     parameter bit CHECK_WAIT = 1'b1,
     parameter bit CHECK_GAP = 1'b1,
+    parameter bit CHECK_STEPS = 1'b0,
     parameter int unsigned RELEASE_BOUND = 17,
-    parameter int unsigned PACKET_BOUND = 7
+    parameter int unsigned PACKET_BOUND = 7,
+    parameter int unsigned STEP_BOUND = 5,
+    parameter int unsigned STEP_READY_BOUND = 2
 ) (
     input logic                                    clk,
     input logic                                    reset_request,
@@ -55,6 +58,8 @@ module czf_output_formal
   logic [TALLY_W-1:0] outstanding;
   logic [TALLY_W-1:0] wait_cycles;
   logic [TALLY_W-1:0] gap_cycles;
+  logic [TALLY_W-1:0] step_cycles;
+  logic [TALLY_W-1:0] step_ready;
   logic released;
   logic packet_done;
   logic waiting;
@@ -146,9 +151,27 @@ module czf_output_formal
     end
   end
 
+  // Give the held results distinct tags in the progress jobs. Otherwise a checked result could wait
+  // behind an unchecked one with the same tag, which the dispatcher's tag order rules out.
+  if (CHECK_PROGRESS) begin : g_distinct
+    for (genvar first = 0; first < CORES; first++) begin : g_first
+      for (genvar second = first + 1; second < CORES; second++) begin : g_second
+        assume property (@(posedge clk) !res_valid[first] || !res_valid[second]
+            || res_tag[first] != res_tag[second]);
+      end
+    end
+  end
+
   // Count releases, packets and waiting time
   assign released = (res_release != '0);
   assign packet_done = m_axis_pay_tvalid && m_axis_pay_tready && m_axis_pay_tlast;
+
+  // Mark stall cycles. In such a cycle the stream is held and no stage of the unit moves, so it
+  // changes no register but those recomputed from the loaded result.
+  logic stalled;
+
+  assign stalled = !m_axis_pay_tready && !u_output.load && !u_output.issue && !u_output.data_valid
+      && !u_output.group_valid && !u_output.trim_valid && !u_output.pending;
 
   always_comb begin
     waiting = 1'b0;
@@ -164,14 +187,27 @@ module czf_output_formal
       outstanding  <= '0;
       wait_cycles  <= '0;
       gap_cycles   <= '0;
+      step_cycles  <= '0;
+      step_ready   <= '0;
     end else begin
       if (released) expect_tag <= expect_tag + 1'b1;
       if (packet_done) packet_index <= packet_index + 1'b1;
       outstanding <= outstanding + TALLY_W'(released) - TALLY_W'(packet_done);
+
+      // Count waits while the stream stays ready
       if (waiting && !released && m_axis_pay_tready) wait_cycles <= wait_cycles + 1'b1;
       else wait_cycles <= '0;
       if (outstanding != '0 && !packet_done && m_axis_pay_tready) gap_cycles <= gap_cycles + 1'b1;
       else gap_cycles <= '0;
+
+      // Count the steps of a wait under backpressure, from one read issue to the next
+      if (!waiting || released || u_output.issue) begin
+        step_cycles <= '0;
+        step_ready  <= '0;
+      end else begin
+        if (!stalled) step_cycles <= step_cycles + 1'b1;
+        if (m_axis_pay_tready) step_ready <= step_ready + 1'b1;
+      end
     end
   end
 
@@ -245,7 +281,9 @@ module czf_output_formal
 
   assign pipe_ok[0] = (!u_output.data_last || u_output.data_valid)
       && (!u_output.group_last || u_output.group_valid)
-      && (!u_output.trim_last || u_output.trim_valid);
+      && (!u_output.trim_last || u_output.trim_valid)
+      && (!u_output.data_first || u_output.data_valid)
+      && (!u_output.group_first || u_output.group_valid);
   assign pipe_ok[1] = !u_output.data_valid || u_output.data_last
       || (reading && data_core == core_sel);
   assign pipe_ok[2] = expect_tag == next_tag - TAG_W'(reading) - TAG_W'(u_output.data_last);
@@ -295,7 +333,7 @@ module czf_output_formal
     end
   end else begin : g_start
     assume property (@(posedge clk) !at_start || ((&pipe_ok) && (&fifo_ok[3:0]) && rate_ok
-        && wait_cycles == '0 && gap_cycles == '0));
+        && wait_cycles == '0 && gap_cycles == '0 && step_cycles == '0 && step_ready == '0));
     if (CHECK_GAP) begin : g_gap_start
       assume property (@(posedge clk) !at_start || fifo_ok[4]);
     end
@@ -306,6 +344,64 @@ module czf_output_formal
     assert property (@(posedge clk) (res_release & (res_release - 1'b1)) == '0);
   end
 
+  // Leave the unit's registers as they were after a stall cycle, so the progress jobs may skip it
+  typedef struct packed {
+    logic state;
+    logic [TAG_W-1:0] next_tag;
+    logic [CORE_W-1:0] core_sel;
+    logic [NB_W-1:0] next_block;
+    logic [NB_W:0] blocks_left;
+    logic [3:0] group_blocks;
+    logic [2:0] data_flags;
+    logic [2:0] group_flags;
+    logic [1:0] trim_flags;
+    logic [AW_LEN_W-1:0] skip_left;
+    logic [9:0] fill;
+    logic pending;
+    logic [3:0] reserved;
+    logic [2:0] write_ptr;
+    logic [2:0] read_ptr;
+    logic [3:0] fifo_count;
+    logic [FIFO_DEPTH-1:0] stored_last;
+    logic [FIFO_DEPTH-1:0][CW_INDEX_W-1:0] stored_index;
+    czf_cw_desc_t current_desc;
+  } unit_state_t;
+
+  unit_state_t unit_state;
+  unit_state_t state_before;
+  logic stalled_before = 1'b0;
+
+  assign unit_state = '{
+          state: u_output.state,
+          next_tag: next_tag,
+          core_sel: core_sel,
+          next_block: u_output.next_block,
+          blocks_left: u_output.blocks_left,
+          group_blocks: 4'(u_output.group_blocks),
+          data_flags: {u_output.data_valid, u_output.data_first, u_output.data_last},
+          group_flags: {u_output.group_valid, u_output.group_first, u_output.group_last},
+          trim_flags: {u_output.trim_valid, u_output.trim_last},
+          skip_left: u_output.skip_left,
+          fill: 10'(u_output.fill),
+          pending: u_output.pending,
+          reserved: 4'(u_output.reserved),
+          write_ptr: 3'(u_output.u_fifo.write_ptr),
+          read_ptr: 3'(u_output.u_fifo.read_ptr),
+          fifo_count: 4'(fifo_count),
+          stored_last: stored_last,
+          stored_index: stored_index,
+          current_desc: u_output.current.desc
+      };
+
+  always_ff @(posedge clk) begin
+    stalled_before <= rst_n && stalled;
+    state_before   <= unit_state;
+  end
+
+  if (CHECK_RELEASE && !CHECK_PROGRESS) begin : g_stall
+    assert property (@(posedge clk) !rst_n || !stalled_before || unit_state == state_before);
+  end
+
   // End a packet only for a released codeword, in release order
   if (CHECK_PACKETS && !CHECK_PROGRESS) begin : g_packets
     assert property (@(posedge clk) !packet_done || outstanding != '0);
@@ -313,9 +409,14 @@ module czf_output_formal
         || m_axis_pay_tuser.cw_index == packet_index);
   end
 
-  // Release and finish packets within a bound while the stream is ready
+  // Release and finish packets within a bound while the stream is ready, and step on under
+  // backpressure
   if (CHECK_PROGRESS && CHECK_WAIT) begin : g_wait
     assert property (@(posedge clk) 32'(wait_cycles) <= RELEASE_BOUND);
+  end
+  if (CHECK_PROGRESS && CHECK_STEPS) begin : g_steps
+    assert property (@(posedge clk) 32'(step_cycles) <= STEP_BOUND);
+    assert property (@(posedge clk) 32'(step_ready) <= STEP_READY_BOUND);
   end
   if (CHECK_PROGRESS && CHECK_GAP) begin : g_gap
     assert property (@(posedge clk) 32'(gap_cycles) <= PACKET_BOUND);

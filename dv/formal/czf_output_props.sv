@@ -10,7 +10,9 @@ module czf_output_props
     localparam int unsigned READS_MAX = (CFG.NB_MAX - 4 + GROUP_MIN - 1) / GROUP_MIN,
     localparam bit PROVED = (CFG == CZF_CFG_LAYOUT),
     parameter int unsigned RELEASE_BOUND = READS_MAX + 2 + (PROVED ? 0 : 8),
-    parameter int unsigned PACKET_BOUND = 7 + (PROVED ? 0 : 8)
+    parameter int unsigned PACKET_BOUND = 7 + (PROVED ? 0 : 8),
+    parameter int unsigned STEP_BOUND = 2 + (PROVED ? 0 : 8),
+    parameter int unsigned WAIT_BOUND = READS_MAX * (STEP_BOUND + 1)
 ) (
     input logic                               clk,
     input logic                               rst_n,
@@ -21,7 +23,8 @@ module czf_output_props
     input logic                               m_axis_pay_tvalid,
     input logic                               m_axis_pay_tready,
     input logic                               m_axis_pay_tlast,
-    input czf_pay_user_t                      m_axis_pay_tuser
+    input czf_pay_user_t                      m_axis_pay_tuser,
+    input logic                               issue
 );
 
   localparam int unsigned CORES = CFG.NUM_CORES;
@@ -37,6 +40,8 @@ module czf_output_props
   czf_cw_result_t released_res;
   logic [TALLY_W-1:0] outstanding;
   logic [TALLY_W-1:0] wait_cycles;
+  logic [TALLY_W-1:0] wait_ready;
+  logic [TALLY_W-1:0] step_ready;
   logic [TALLY_W-1:0] gap_cycles;
   czf_cw_result_t queue[QUEUE];
   logic [QUEUE_W-1:0] head;
@@ -60,6 +65,8 @@ module czf_output_props
       expect_tag <= '0;
       outstanding <= '0;
       wait_cycles <= '0;
+      wait_ready <= '0;
+      step_ready <= '0;
       gap_cycles <= '0;
       head <= '0;
       tail <= '0;
@@ -74,6 +81,12 @@ module czf_output_props
       else wait_cycles <= '0;
       if (outstanding != '0 && !packet_done && m_axis_pay_tready) gap_cycles <= gap_cycles + 1'b1;
       else gap_cycles <= '0;
+
+      // Count ready cycles of a wait under backpressure, in all and since the last read issue
+      if (!waiting || released) wait_ready <= '0;
+      else if (m_axis_pay_tready) wait_ready <= wait_ready + 1'b1;
+      if (!waiting || released || issue) step_ready <= '0;
+      else if (m_axis_pay_tready) step_ready <= step_ready + 1'b1;
     end
   end
 
@@ -122,6 +135,14 @@ module czf_output_props
   assert property (@(posedge clk) disable iff (!rst_n) 32'(gap_cycles) <= PACKET_BOUND)
   else $error("czf_output_props: released codeword waited too long for its packet end");
 
+  // Issue the next read of a waiting result within the proved number of ready cycles under
+  // backpressure, and release it within that number for each read group
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(step_ready) <= STEP_BOUND)
+  else $error("czf_output_props: waiting result went too many ready cycles without a read");
+
+  assert property (@(posedge clk) disable iff (!rst_n) 32'(wait_ready) <= WAIT_BOUND)
+  else $error("czf_output_props: waiting result went too many ready cycles without its release");
+
 endmodule
 
 bind czf_output czf_output_props #(
@@ -136,5 +157,6 @@ bind czf_output czf_output_props #(
     .m_axis_pay_tvalid(m_axis_pay_tvalid),
     .m_axis_pay_tready(m_axis_pay_tready),
     .m_axis_pay_tlast(m_axis_pay_tlast),
-    .m_axis_pay_tuser(m_axis_pay_tuser)
+    .m_axis_pay_tuser(m_axis_pay_tuser),
+    .issue(issue)
 );
