@@ -3,18 +3,22 @@
 module czf_flow_formal
   import czf_pkg::*;
 #(
-    parameter czf_cfg_t CFG = CZF_CFG
+    parameter czf_cfg_t CFG = CZF_CFG,
+    parameter bit CHECK_TOKENS = 1'b1,
+    parameter bit CHECK_LATENCY = 1'b0,
+    parameter int unsigned DECODE_CYCLES = 8,
+    parameter int unsigned LATENCY_BOUND = 13
 ) (
-    input logic                                  clk,
-    input logic                                  reset_request,
-    input logic             [         Z_W-1:0]   profile_z,
-    input logic             [        MB_W-1:0]   profile_mb,
-    input logic             [        NB_W-1:0]   profile_nb,
-    input logic                                  commit_request,
-    input logic             [CFG.NUM_CORES-1:0]  commit_core,
-    input logic             [CFG.NUM_CORES-1:0]  core_done,
-    input logic                                  m_axis_pay_tready,
-    input logic             [             7:0]   token
+    input logic                     clk,
+    input logic                     reset_request,
+    input logic [          Z_W-1:0] profile_z,
+    input logic [         MB_W-1:0] profile_mb,
+    input logic [         NB_W-1:0] profile_nb,
+    input logic                     commit_request,
+    input logic [CFG.NUM_CORES-1:0] commit_core,
+    input logic [CFG.NUM_CORES-1:0] core_done,
+    input logic                     m_axis_pay_tready,
+    input logic [              7:0] token
 );
 
   localparam int unsigned CORES = CFG.NUM_CORES;
@@ -116,7 +120,7 @@ module czf_flow_formal
         end else if (res_release[core]) begin
           holding[core] <= 1'b0;
           decoded[core] <= 1'b0;
-          marked[core] <= 1'b0;
+          marked[core]  <= 1'b0;
         end else if (holding[core] && core_done[core]) begin
           decoded[core] <= 1'b1;
         end
@@ -135,6 +139,32 @@ module czf_flow_formal
   end
 
   assign obuf_data = '0;
+
+  // Decode within a fixed time, keep the stream ready and use the smallest profile in the latency
+  // job
+  logic [CORES-1:0][COUNT_W-1:0] decode_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decode_age <= '0;
+    end else begin
+      for (int core = 0; core < CORES; core++) begin
+        if (ibuf_commit[core]) decode_age[core] <= '0;
+        else if (holding[core] && decode_age[core] != '1)
+          decode_age[core] <= decode_age[core] + 1'b1;
+      end
+    end
+  end
+
+  if (CHECK_LATENCY) begin : g_decode_time
+    assume property (@(posedge clk) m_axis_pay_tready);
+    assume property (@(posedge clk) profile_z == Z_W'(16) && profile_mb == MB_W'(4)
+        && profile_nb == NB_W'(8));
+    for (genvar core = 0; core < CORES; core++) begin : g_core
+      assume property (@(posedge clk) !holding[core] || decoded[core]
+          || 32'(decode_age[core]) < DECODE_CYCLES);
+    end
+  end
 
   czf_output #(
       .CFG(CFG)
@@ -160,9 +190,9 @@ module czf_flow_formal
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      commits <= '0;
+      commits  <= '0;
       releases <= '0;
-      packets <= '0;
+      packets  <= '0;
     end else begin
       if (commit && commits != '1) commits <= commits + 1'b1;
       if (res_release != '0) releases <= releases + 1'b1;
@@ -170,18 +200,42 @@ module czf_flow_formal
     end
   end
 
-  // Release and end packets only for codewords that were committed
-  assert property (@(posedge clk) !rst_n || releases <= commits);
-  assert property (@(posedge clk) !rst_n || packets <= releases);
+  if (CHECK_TOKENS) begin : g_tokens
+    // Release and end packets only for codewords that were committed
+    assert property (@(posedge clk) !rst_n || releases <= commits);
+    assert property (@(posedge clk) !rst_n || packets <= releases);
 
-  // Release the token once, from the core that holds it, and carry it to the packet of the same
-  // number and to no other
-  for (genvar core = 0; core < CORES; core++) begin : g_core
-    assert property (@(posedge clk) !rst_n || !res_release[core]
-        || (marked[core] == (releases == token)));
+    // Release the token once, from the core that holds it, and carry it to the packet of the
+    // same number and to no other
+    for (genvar core = 0; core < CORES; core++) begin : g_core
+      assert property (@(posedge clk) !rst_n || !res_release[core]
+          || (marked[core] == (releases == token)));
+    end
+    assert property (@(posedge clk) !rst_n || !m_axis_pay_tvalid
+        || ((m_axis_pay_tuser.iterations != '0) == (packets == token)));
   end
-  assert property (@(posedge clk) !rst_n || !m_axis_pay_tvalid
-      || ((m_axis_pay_tuser.iterations != '0) == (packets == token)));
+
+  // Time the token from its commit to the end of its packet
+  logic token_open;
+  logic [COUNT_W-1:0] latency;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      token_open <= 1'b0;
+      latency <= '0;
+    end else if (commit && commits == token) begin
+      token_open <= 1'b1;
+      latency <= '0;
+    end else if (packet_done && packets == token) begin
+      token_open <= 1'b0;
+    end else if (token_open && latency != '1) begin
+      latency <= latency + 1'b1;
+    end
+  end
+
+  if (CHECK_LATENCY) begin : g_latency
+    assert property (@(posedge clk) !rst_n || !token_open || 32'(latency) <= LATENCY_BOUND);
+  end
 
   // Reach the end of the token's packet with a token past the first codewords
   cover property (@(posedge clk) rst_n && packet_done && packets == token && token == 8'd2);

@@ -3,7 +3,8 @@
 FORMAL_DIR := dv/formal
 FORMAL_OUT := $(BUILD)/formal
 FORMAL_JOBS := czf_dispatch:blocks czf_core_ctrl:scoreboard czf_output:packets \
-  czf_dispatch:owner czf_flow:tokens czf_output:release czf_output:progress czf_output:drain \
+  czf_dispatch:owner czf_flow:tokens czf_flow:latency czf_output:release czf_output:progress \
+  czf_output:steps czf_output:drain \
   czf_switch:drain czf_switch:contract \
   czf_dispatch:cover czf_core_ctrl:cover czf_flow:cover czf_output:cover czf_switch:cover
 
