@@ -12,3 +12,10 @@ FORMAL_JOBS := czf_dispatch:blocks czf_core_ctrl:scoreboard czf_output:packets \
 formal:
 	@mkdir -p $(FORMAL_OUT)
 	@TMPDIR=/tmp $(FORMAL_DIR)/run.sh $(FORMAL_OUT) $(FORMAL_JOBS)
+
+# Flow from the dispatcher input with marked LLRs, outside CI because of its run time
+.PHONY: formal-chain
+formal-chain:
+	@mkdir -p $(FORMAL_OUT)
+	@TMPDIR=/tmp FORMAL_TIMEOUT=$${FORMAL_TIMEOUT:-3600} $(FORMAL_DIR)/run.sh $(FORMAL_OUT) \
+	  czf_chain:order czf_chain:cover
