@@ -4,7 +4,7 @@ cover
 
 [options]
 order: mode bmc
-order: depth 24
+order: depth 18
 cover: mode cover
 cover: depth 24
 
