@@ -6,9 +6,10 @@ payload stream are proved with SymbiYosys on four units and on the path that
 joins them. The units are the dispatcher (``czf_dispatch``), the core control
 with its scoreboard (``czf_core_ctrl``), the output unit (``czf_output``) and
 the profile switch (``czf_switch``). The path is a flow of abstract cores in
-front of the output unit. The dispatcher, output, switch and flow proofs use
-the layout configuration (``CZF_LAYOUT``: two cores, ``Z_MAX`` 64, 64 column
-blocks). The core control proof uses a smaller configuration of its own (two
+front of the output unit, and a longer job outside CI adds the real
+dispatcher in front of the cores. The dispatcher, output, switch and flow
+proofs use the layout configuration (``CZF_LAYOUT``: two cores, ``Z_MAX`` 64,
+64 column blocks). The core control proof uses a smaller configuration of its own (two
 lanes, four column words, ``Z_MAX`` 16, four layers), because its state grows
 with every lane and column. The rules come from the sections "Codeword
 dispatch and output order" and "Profile switching" of the Chuzhou-FEC
@@ -39,8 +40,10 @@ k-induction job whose induction step fails reports ``UNKNOWN``, and its trace
 (``trace_induct.vcd``) can start from a state that is not reachable. To get a
 trace from reset, you run the same task in ``mode bmc`` with a larger depth.
 ``FORMAL_TIMEOUT`` sets the limit of one job in seconds (600 by default).
-With two jobs at a time the whole target took 301 s on a shared 8-core machine
-(``make formal``), most of it in ``czf_dispatch.blocks``.
+With two jobs at a time the 17 jobs took 478 s on a shared 8-core machine
+(``make formal``), 406 s of it in ``czf_dispatch.blocks``. That job grows with
+the load of the machine. In a run beside several other heavy jobs it passed
+the 600 s limit and failed, and it passed in 196 s when run alone.
 
 .. list-table::
    :header-rows: 1
@@ -73,12 +76,16 @@ With two jobs at a time the whole target took 301 s on a shared 8-core machine
      - One codeword from commit to packet
      - abc bmc3
      - Bounded, depth 16
+   * - ``czf_flow.latency``
+     - Packet end within 13 cycles of the commit
+     - abc bmc3
+     - Bounded, depth 24
    * - ``czf_flow.cover``
      - Reachability
      - smtbmc, yices
      - Cover, depth 16
    * - ``czf_output.release``
-     - Release order, reads
+     - Release order, reads, stall cycles
      - smtbmc, boolector
      - k-induction at depth 3, unbounded
    * - ``czf_output.packets``
@@ -86,13 +93,18 @@ With two jobs at a time the whole target took 301 s on a shared 8-core machine
      - smtbmc, boolector
      - k-induction at depth 3, unbounded
    * - ``czf_output.progress``
-     - Release within 17 cycles
+     - Release within 17 ready cycles
      - abc bmc3
-     - Depth 19 from every invariant state, unbounded with the invariants
+     - Depth 20 from every invariant state, unbounded with the invariants
+   * - ``czf_output.steps``
+     - Read steps under backpressure
+     - abc bmc3
+     - Depth 8 from every invariant state, unbounded with the invariants
+       and the stall property
    * - ``czf_output.drain``
-     - Packet end within 7 cycles
+     - Packet end within 7 ready cycles
      - abc bmc3
-     - Depth 9 from every invariant state, unbounded with the invariants
+     - Depth 10 from every invariant state, unbounded with the invariants
    * - ``czf_output.cover``
      - Reachability
      - smtbmc, yices
@@ -218,6 +230,18 @@ marks its result, and the mark travels to the payload stream in the
      - The token is released exactly as release number ``token``, and every
        beat of packet number ``token`` carries the mark, while no beat of any
        other packet does.
+   * - Latency
+     - The packet of the token ends within 13 cycles of its commit.
+
+The latency job narrows the flow to a fixed case. The profile is the smallest
+valid one (``Z`` 16, ``mb`` 4, ``nb`` 8, so one read group per codeword),
+``m_axis_pay_tready`` stays high, and every abstract core returns its result
+within 8 cycles of the commit. Under these conditions 13 cycles is the exact
+bound, since a run with 12 fails. The depth of 24 covers every token committed
+in the first 9 cycles after reset. A real core decodes for far longer than 8
+cycles and its time depends on the iteration count, so the job bounds the part
+of the path that follows the decode, not the latency of the block. The
+top-level testbench measures the latency of the real design.
 
 The flow proof is bounded at 16 cycles from reset, which is enough for the
 third codeword to reach the end of its packet (the cover job reaches it at
@@ -226,7 +250,56 @@ the dispatcher commits tag n as the n-th codeword, and the output unit
 releases every tag once in order and puts each released codeword in the next
 packet. Progress is proved on the output unit, where a checked result with the
 next tag is released within 17 cycles and a released codeword's packet ends
-within 7 cycles while ``m_axis_pay_tready`` stays high.
+within 7 cycles while ``m_axis_pay_tready`` stays high, and the release comes
+within a bounded number of ready cycles under backpressure as well.
+
+Flow from the dispatcher input
+------------------------------
+
+The chain harness (``czf_chain_formal.sv``) joins the real dispatcher, two
+abstract cores and the real output unit at the layout configuration, with the
+profile fixed to the smallest valid one (``Z`` 16, ``mb`` 4, ``nb`` 8, so a
+codeword fills half a beat). The beats follow the framer rules of the
+dispatcher jobs. The harness numbers the input codewords from reset, and it
+gives every LLR of one codeword chosen freely at reset (the token) the value 1
+and every other LLR the value 0. Each abstract core holds a decoding codeword
+and one queued behind it. It frees its input buffer at any time after the
+decoding codeword has been read and returns its result after any delay. A
+core marks a codeword whose written LLRs carry the value 1, and the mark
+travels to the payload stream as in the flow job. Reset is asserted in the
+first cycle only.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Statement
+   * - One codeword per commit
+     - The LLRs written for a commit (the first ``Z`` of every enabled lane)
+       are all 1 or all 0, and they are 1 exactly for commit number
+       ``token``. Within the depth of the job, the n-th commit therefore
+       carries the LLRs of the n-th input codeword and of no other.
+   * - Counts
+     - Releases never outnumber commits, and packets never outnumber releases.
+   * - Token
+     - The token is released as release number ``token``, and every beat of
+       packet number ``token`` carries the mark, while no beat of any other
+       packet does.
+
+The mark does not show where an LLR lands inside its codeword. The dispatcher
+jobs prove the block order and the lane offsets of every write.
+
+You run this job with ``make formal-chain``. It is not part of ``make formal``
+because its model alone took about ten minutes to build on the shared machine,
+which is past the time limit of a CI job. The job (``czf_chain.order``, abc
+bmc3) lets a run start only at the first LLR of a beat (``RUN_STEP`` 256), so
+every codeword starts at LLR 0 or 128 of a beat. It is bounded at depth 18.
+A run at depth 24 on the shared machine found no failure in steps 0 to 17
+and was stopped at step 18 after 25 minutes, of which the model took about
+ten. The depth of 18 does not reach the end of the third codeword's packet,
+which the cover job (runs starting anywhere) reaches at step 23. With runs
+that start at any LLR of a beat, neither smtbmc with yices nor abc bmc3
+decided step 11, the first step with a commit, within five minutes.
 
 Output unit
 -----------
@@ -252,13 +325,31 @@ Output unit
      - Every beat carries the ``cw_index`` of the oldest codeword whose packet
        has not ended. The harness ties ``cw_index`` to the low bits of the tag
        to make this visible.
+   * - Stall cycles
+     - In a cycle in which ``m_axis_pay_tready`` is low and no stage moves (no
+       load, no read issue, no valid data, group or trimmed group and no
+       waiting final beat), no register of the unit changes except those
+       recomputed every cycle from the loaded result.
    * - Release progress
      - While ``m_axis_pay_tready`` stays high, a result with the next tag is
        released within 17 cycles of the first cycle in which it is both valid
        and checked.
+   * - Read steps
+     - Under any backpressure, while a result waits (valid, checked and with
+       the next tag), at most 5 cycles that are not stall cycles, and at most
+       2 cycles in which ``m_axis_pay_tready`` is high, pass from the start of
+       the wait or a read issue to the next read issue or the release, not
+       counting the issue cycles.
    * - Packet progress
      - While ``m_axis_pay_tready`` stays high and a released codeword's packet
        has not ended, a packet ends within 7 cycles.
+
+A codeword is read in ``G`` groups, where ``G`` is ``kb`` divided by the
+blocks that fit in 256 bits, rounded up (at most 15 in the layout
+configuration). The read steps therefore bound the whole wait under
+backpressure. A waiting result is released within ``3*G`` cycles in which
+``m_axis_pay_tready`` is high, 45 at most, however long the stream is held in
+between.
 
 The harness constrains the inputs as follows:
 
@@ -269,6 +360,10 @@ The harness constrains the inputs as follows:
   ``align_len`` either 0 or from 32 to 128 and below ``kb*Z``.
 * ``checked`` of a held result can rise at any time and never falls before
   the release.
+* In the progress jobs, no two valid results carry the same tag. Otherwise a
+  checked result could wait behind an unchecked one with the same tag, which
+  the tag order of the dispatcher rules out while fewer than 32 codewords are
+  in flight.
 * The payload (``obuf_data``) and the other decoder status fields are zero.
   They take no part in the properties.
 
@@ -321,12 +416,17 @@ in the job log shows which of the two failed.
 
 The output progress jobs do not start from reset. They start from every state
 that meets the invariants proved by ``czf_output.release`` and
-``czf_output.packets``, with the waiting counter at zero, and check a bounded
-number of cycles (19 for a bound of 17, 9 for a bound of 7). Every reachable
-state meets the invariants, and a wait that broke the bound would break it
-within that many cycles of its first cycle. The bounded check therefore proves
-the bound for all time. These jobs assume the invariants without proving them,
-so they are only sound while the two safety jobs pass.
+``czf_output.packets``, with the waiting counters at zero, and check a bounded
+number of cycles. A bound of ``b`` cycles needs a depth of ``b+3`` in this
+harness, so the jobs run to 20 cycles for the bound of 17, 10 for 7 and 8 for
+the 5 cycles of a read step. Every reachable state meets the invariants, and a
+wait that broke a bound would break it within that many cycles of its first
+cycle. For the read steps this holds because stall cycles, which the step
+counts skip, change no register (the stall property of
+``czf_output.release``). They can be taken out of any run without changing
+what follows. The bounded checks therefore prove the bounds for all time.
+These jobs assume the invariants without proving them, so they are only sound
+while the two safety jobs pass.
 
 Simulation
 ----------
@@ -334,8 +434,8 @@ Simulation
 The same rules are written as concurrent SVA in bind files, which check the
 real units instead of the constraints above. The top-level builds of
 ``make test`` (``make test-top-layout`` and ``make test-top``) include all of
-them, and the core testbench (``make test-core``) includes the scoreboard
-file.
+them, the core testbench (``make test-core``) includes the scoreboard file and
+the output testbench (``make test-out``) includes the output file.
 
 .. list-table::
    :header-rows: 1
@@ -352,7 +452,8 @@ file.
        to a word that was read, with the shift of its read
    * - ``czf_output_props.sv``
      - ``czf_output``
-     - Release order, reads, packet count and order, release and packet bounds
+     - Release order, reads, packet count and order, release and packet
+       bounds, read steps and the whole wait under backpressure
    * - ``czf_switch_props.sv``
      - ``czf_switch``
      - Drained hold, hold release, drained broadcast
@@ -368,11 +469,13 @@ with the result that was released for it, since the real ``cw_index`` is not
 tied to the tag. The ``uncorrectable`` flag is decided by the final check
 after the release, so the properties only require it to be zero before the
 ``tlast`` beat, and the testbench compares it with the model. At the layout
-configuration the output file uses the proved bounds, 17 and 7 cycles. The
-release bound grows with the number of read groups per codeword (``kb``
-divided by the blocks that fit in 256 bits, rounded up, plus 2), so at other
-configurations the file uses that formula and adds 8 cycles to both bounds as a
-margin. Those bounds are not proved.
+configuration the output file uses the proved bounds: 17 and 7 ready cycles,
+2 ready cycles per read step and 45 ready cycles for a whole wait under
+backpressure. The release bound grows with the number of read groups per
+codeword (``G`` plus 2, with ``G`` as above), so at other configurations the
+file uses that formula and adds 8 cycles to the release, packet and step
+bounds as a margin, and the whole wait is ``G`` times the step bound plus one.
+Those bounds are not proved.
 
 What is not proved
 ------------------
@@ -380,15 +483,21 @@ What is not proved
 * The full-size configuration (six cores, ``Z_MAX`` 256), and the core control
   at the layout or full-size configuration.
 * That the LLRs written for the n-th commit are those of the n-th codeword on
-  the input. The dispatcher proofs show that every commit covers its blocks
-  once and in order and that commits carry consecutive tags, and the flow
-  proof starts at the commit. A bounded check of the whole chain with the
-  real dispatcher did not finish within the time of a CI job.
+  the input, in ``make formal``. The dispatcher jobs show that every commit
+  covers its blocks once and in order and that commits carry consecutive
+  tags, and the flow jobs start at the commit. The chain job above checks the
+  LLRs themselves, outside CI and only for runs that start at a beat
+  boundary.
 * The payload. Packet contents, beat count, ``last_bits`` and the statistics
   fields are cut or zero in the proofs, and the unit and top-level testbenches
   check them against the reference model.
 * The decoder datapath and the framer. The constraints above stand in for
   them, and the flow harness replaces the cores by abstract ones.
-* A bound on the time from a codeword's last LLR to the end of its packet.
-  The flow job is too shallow to reach any useful bound, and the decode time
-  of a real core depends on the iteration count.
+* A bound on the time from a codeword's last LLR to the end of its packet
+  for the real cores or at any profile but the smallest. The latency job
+  covers only the case above. Runs at every valid profile, with bounds of 44
+  and 52 cycles at depths of 60 and 66, were stopped undecided after about
+  ten minutes, at steps 49 and 57.
+* A bound on the time from a codeword's release to its packet end under
+  backpressure, counted in ready cycles. A run of the drain job with such a
+  count was stopped undecided at step 13 of 20 after about ten minutes.
