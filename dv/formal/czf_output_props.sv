@@ -32,6 +32,7 @@ module czf_output_props
   localparam int unsigned QUEUE = 16;
   localparam int unsigned QUEUE_W = $clog2(QUEUE);
   localparam int unsigned TALLY_W = 8;
+  localparam int unsigned WAIT_W = $clog2(WAIT_BOUND + 2);
 
   logic [TAG_W-1:0] expect_tag;
   logic released;
@@ -40,7 +41,7 @@ module czf_output_props
   czf_cw_result_t released_res;
   logic [TALLY_W-1:0] outstanding;
   logic [TALLY_W-1:0] wait_cycles;
-  logic [TALLY_W-1:0] wait_ready;
+  logic [WAIT_W-1:0] wait_ready;
   logic [TALLY_W-1:0] step_ready;
   logic [TALLY_W-1:0] gap_cycles;
   czf_cw_result_t queue[QUEUE];
