@@ -289,17 +289,18 @@ first cycle only.
 The mark does not show where an LLR lands inside its codeword. The dispatcher
 jobs prove the block order and the lane offsets of every write.
 
-You run this job with ``make formal-chain``. It is not part of ``make formal``
-because its model alone took about ten minutes to build on the shared machine,
-which is past the time limit of a CI job. The job (``czf_chain.order``, abc
-bmc3) lets a run start only at the first LLR of a beat (``RUN_STEP`` 256), so
-every codeword starts at LLR 0 or 128 of a beat. It is bounded at depth 18.
-A run at depth 24 on the shared machine found no failure in steps 0 to 17
-and was stopped at step 18 after 25 minutes, of which the model took about
-ten. The depth of 18 does not reach the end of the third codeword's packet,
-which the cover job (runs starting anywhere) reaches at step 23. With runs
-that start at any LLR of a beat, neither smtbmc with yices nor abc bmc3
-decided step 11, the first step with a commit, within five minutes.
+You run this job with ``make formal-chain``. The order task
+(``czf_chain.order``, abc bmc3) lets a run start only at the first LLR of a
+beat (``RUN_STEP`` 256), so every codeword starts at LLR 0 or 128 of a beat,
+and it is bounded at depth 18. The cover task lets runs start anywhere and
+reaches the end of the third codeword's packet at step 23, so depth 18 does
+not reach it. On the shared machine the order task passed in 643 s and the
+cover task in 370 s (``make formal-chain``), and an earlier run of the order
+task at depth 24 was stopped undecided at step 18 after 25 minutes. These
+times are past the limit of a CI job, so the job is not part of
+``make formal``. With runs that start at any LLR of a beat, neither smtbmc
+with yices nor abc bmc3 decided step 11, the first step with a commit, within
+five minutes.
 
 Output unit
 -----------
