@@ -39,11 +39,13 @@ failing job leaves its trace (``engine_0/trace*.vcd``) in its folder. A
 k-induction job whose induction step fails reports ``UNKNOWN``, and its trace
 (``trace_induct.vcd``) can start from a state that is not reachable. To get a
 trace from reset, you run the same task in ``mode bmc`` with a larger depth.
-``FORMAL_TIMEOUT`` sets the limit of one job in seconds (600 by default).
+``FORMAL_TIMEOUT`` sets the limit of one job in seconds (1,800 by default).
 With two jobs at a time the 17 jobs took 478 s on a shared 8-core machine
 (``make formal``), 406 s of it in ``czf_dispatch.blocks``. That job grows with
 the load of the machine. In a run beside several other heavy jobs it passed
-the 600 s limit and failed, and it passed in 196 s when run alone.
+the limit of 600 s that was then the default and failed, and it passed in
+196 s when run alone. The default is 1,800 s because CI runs the proofs beside
+the mutant pool. A job that reaches the limit still fails.
 
 .. list-table::
    :header-rows: 1

@@ -4,7 +4,7 @@ set -u
 
 out_dir=$1
 shift
-limit=${FORMAL_TIMEOUT:-600}
+limit=${FORMAL_TIMEOUT:-1800}
 parallel=${FORMAL_PARALLEL:-2}
 mkdir -p "$out_dir"
 
