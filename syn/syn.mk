@@ -44,7 +44,7 @@ SYN_F_czf_hunt = $(SYN_F_RX)
 
 # RAM wrapper shapes of one core at the layout size, counted as flop arrays
 SYN_RAMS_LAYOUT = czf_ram_input czf_ram_app czf_ram_sign czf_ram_bits czf_ram_queue \
-  czf_ram_check czf_ram_layer
+  czf_ram_check czf_ram_layer czf_ram_layer_copy
 SYN_PARAMS_czf_ram_input = WIDTH=320 DEPTH=8
 SYN_PARAMS_czf_ram_app = WIDTH=512 DEPTH=8 WRITE_THROUGH=1
 SYN_PARAMS_czf_ram_sign = WIDTH=64 DEPTH=64
@@ -52,6 +52,7 @@ SYN_PARAMS_czf_ram_bits = WIDTH=64 DEPTH=8
 SYN_PARAMS_czf_ram_queue = WIDTH=652 DEPTH=9 WRITE_THROUGH=1
 SYN_PARAMS_czf_ram_check = WIDTH=1088 DEPTH=16
 SYN_PARAMS_czf_ram_layer = WIDTH=660 DEPTH=16
+SYN_PARAMS_czf_ram_layer_copy = WIDTH=612 DEPTH=16
 $(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN_F_$(ram) = rtl/common.f) \
   $(eval SYN_TOP_$(ram)_macro = czf_ram_1r1w)$(eval SYN_F_$(ram)_macro = rtl/common.f) \
   $(eval SYN_PARAMS_$(ram)_macro = $(SYN_PARAMS_$(ram)))$(eval SYN_RAM_$(ram)_macro = macro))
