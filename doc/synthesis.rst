@@ -302,12 +302,12 @@ missing from the table was not made (see the last section).
      - 712.3
      - Final
    * - ``layout/czf_core_macro``
-     - 509,463
-     - 48,353
-     - 52,819
-     - 9.9
-     - 375.6
-     - Older, before the final check
+     - 538,950
+     - 51,266
+     - 55,969
+     - 34.1
+     - 410.8
+     - Final
    * - ``layout/czf_rx_framer``
      - 379,374
      - 20,644
@@ -355,6 +355,38 @@ Every run on the final RTL meets 1.875 ns at the slow corner. The transmit
 framer had missed by 177.6 ps before its short plan was moved a cycle ahead
 (see Failing paths and changes). The core control path of an earlier run
 (``z`` to ``issue_rotation``, -5.9 ps) has 109.4 ps of slack in the row above.
+
+Run time and memory
+~~~~~~~~~~~~~~~~~~~
+
+The table gives the runs made on the final RTL of the core. The time is that
+of Yosys alone (``seconds.txt``), and the peak memory is the largest resident
+set of the run's ``make`` job, taken with ``/usr/bin/time -v``. Each ran on
+the shared 8-core machine beside other jobs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Yosys (s)
+     - Peak memory (GB)
+     - Worst path start
+     - Worst path end
+   * - ``layout/czf_core_macro``
+     - 3,417
+     - 3.0
+     - ``hdr[161]`` (input)
+     - ``u_dp.g_lane[0].app_data[336]``
+   * - ``layout/czf_ram_layer_copy``
+     - 181
+     - 0.3
+     - ``rd_addr[1]`` (input)
+     - ``rd_data[516]`` register
+   * - ``layout/czf_ram_layer_copy_macro``
+     - 9
+     - 0.3
+     - ``rd_en`` (input)
+     - ``rd_data[610]`` register
 
 Cut parts
 ~~~~~~~~~
@@ -414,9 +446,12 @@ parts at full size and in the whole core at the layout size.
        from ``offset`` through the new message and the APP write-through.
    * - Whole core
      - ``layout/czf_core_macro``
-     - Flop to flop 375.6 ps. The worst path (9.9 ps) starts at
-       ``hdr[161]``, bit 1 of ``offset``, and spends 880 ps in abc's buffer
-       chain before the message logic.
+     - Flop to flop 410.8 ps, from the B2 pair registers of the two-minimum
+       search (``u_cnu.b2_pair``) to the layer result register
+       ``final_check``. The worst path (34.1 ps) starts at ``hdr[161]``,
+       bit 1 of ``offset``, and ends at the APP read register of lane 0
+       through the new message and the write-through. Two tree buffers, an
+       inverter and six abc buffers take 663 ps before the message logic.
 
 Failing paths and changes
 -------------------------
@@ -499,9 +534,9 @@ stand-in.
      - 8
      - 21,312 (4,160)
      - 526
-   * - Channel sign and output buffer
+   * - Channel sign, output buffer and final check hard decisions
      - 8 x 64
-     - 16
+     - 24
      - 2,856 (576)
      - 520
    * - Q buffer
@@ -519,15 +554,23 @@ stand-in.
      - 1
      - 59,510 (11,220)
      - 5,290
+   * - Schedule copy of the final check
+     - 16 x 612
+     - 1
+     - 55,773 (10,404)
+     - 4,906
 
-One core at the layout size therefore holds 956,276 cells (184,276 flops) in
-flop arrays. ``layout/czf_core_macro`` has 509,463 cells, of which 140,492
-belong to the stand-ins, which leaves 368,971 cells of logic outside the
-arrays. A core with flop arrays would come to about 1.33 million cells. Every
-store is above 1 kbit except the 8 x 64 channel sign and output buffer arrays
-(512 bits each), so nearly all of the 956,276 cells move into macros in the
-layout build, but the logic alone is still far past the 40,000 cells that a
-layout unit may have. The core must be laid out as slices.
+The schedule copy (``layout/czf_ram_layer_copy``) is the only shape
+synthesized on the final RTL. The other shapes come from earlier runs of the
+same wrapper and stand-in sources, which have not changed since.
+
+One core at the layout size therefore holds 1,034,897 cells (199,288 flops) in
+flop arrays, and its stand-ins have 149,558 cells. ``layout/czf_core_macro``
+has 538,950 cells, which leaves 389,392 cells of logic outside the arrays. A
+core with flop arrays would come to about 1.42 million cells. Every store is
+above 1 kbit except the 8 x 64 arrays (512 bits each), so nearly all of the
+1,034,897 cells move into macros in the layout build, but the logic alone is
+still far past the 40,000 cells that a layout unit may have. The core must be laid out as slices.
 
 The other units measured at the layout size are ``czf_rx_framer`` (379,374
 cells on older RTL, 65,507 without ``czf_hunt`` on the final RTL),
@@ -553,10 +596,6 @@ Not run or not checked
   loaded shared machine and was still in the ``read_slang`` front end, while
   the earlier run took 6,508 s. Its row comes from the RTL before the short
   codeword path.
-* ``layout/czf_core_macro`` on the final RTL. It has more than 200,000
-  cells, so it runs under the shared lock of large jobs, and other jobs held
-  the lock until too late for the run to finish. Its row comes from the RTL
-  before the final check.
 * The whole ``czf_rx_framer`` at either size on the final RTL, because the
   layout-size run took 7,668 s. The framer is timed by its parts instead
   (see Cut parts). The layout row comes from the RTL before the changes to
