@@ -154,7 +154,7 @@ Runs
      - Cell counts of the other units
 
 The whole ``czf_core`` and ``czf_top`` are not synthesized at full size,
-because the full-size datapath with two of its eight lanes already has 579,161
+because the full-size datapath with two of its eight lanes already has 565,956
 cells, and a whole core would not finish on this machine in reasonable time.
 The core is timed by its parts at full size and as a whole at the layout size.
 
@@ -202,13 +202,12 @@ missing from the table was not made (see the last section).
      - not recorded
      - Unchanged
    * - ``full/czf_core_dp_lanes2``
-     - 579,161
-     - 49,677
-     - 58,993
-     - 353.7
-     - 665.8
-     - Older, before the final check removed the sweep flag from
-       ``czf_core_dp``
+     - 565,956
+     - 50,184
+     - 58,119
+     - 351.5
+     - 659.1
+     - Final
    * - ``full/czf_core_unload`` (contains the final check)
      - 306,761
      - not recorded
@@ -377,6 +376,11 @@ the shared 8-core machine beside other jobs.
      - 3.0
      - ``hdr[161]`` (input)
      - ``u_dp.g_lane[0].app_data[336]``
+   * - ``full/czf_core_dp_lanes2``
+     - 2,908
+     - 3.0
+     - ``offset[3]`` (input)
+     - ``g_lane[0].app_data[1032]``
    * - ``layout/czf_ram_layer_copy``
      - 181
      - 0.3
@@ -431,18 +435,19 @@ parts at full size and in the whole core at the layout size.
    * - A
      - ``full/czf_core_dp_lanes2``, ``full/czf_qsn``
      - The QSN takes 985 ps from port to port, and every path between flops in
-       the datapath has at least 665.8 ps
+       the datapath has at least 659.1 ps. The worst of them runs from the
+       stage A rotation (``a_rotation``) to the B1 APP register of lane 1.
    * - B1
      - ``full/czf_core_dp_lanes2``
      - The subtraction, magnitude and first compare level lie between flops of
-       the datapath, with at least 665.8 ps
+       the datapath, with at least 659.1 ps
    * - B2
      - ``full/czf_cnu``
      - Flop to flop 467.4 ps over eight lanes. The path from the B2 registers
        to the ``min2`` output has 104.0 ps within its 400 ps output budget.
    * - C
      - ``full/czf_core_dp_lanes2``
-     - At least 665.8 ps between flops. The worst port path (353.7 ps) runs
+     - At least 659.1 ps between flops. The worst port path (351.5 ps) runs
        from ``offset`` through the new message and the APP write-through.
    * - Whole core
      - ``layout/czf_core_macro``
@@ -591,10 +596,12 @@ Not run or not checked
 ----------------------
 
 * The full-size ``czf_core`` and ``czf_top``, for the reason given above.
-* The full-size ``czf_encoder`` on the final RTL. A new run was stopped after
-  21 minutes, because it had had 8 minutes 52 s of processor time on the
-  loaded shared machine and was still in the ``read_slang`` front end, while
-  the earlier run took 6,508 s. Its row comes from the RTL before the short
+* The full-size ``czf_encoder`` on the final RTL. The earlier run took
+  6,508 s of Yosys and more than 8 GB. One new run was stopped after 21
+  minutes, still in the ``read_slang`` front end on the loaded machine, and
+  another after 27 minutes at 6.4 GB for lack of memory beside the other jobs.
+  After the two core runs there was no time left for a run of that length, so
+  it was not started again. Its row comes from the RTL before the short
   codeword path.
 * The whole ``czf_rx_framer`` at either size on the final RTL, because the
   layout-size run took 7,668 s. The framer is timed by its parts instead
@@ -602,8 +609,7 @@ Not run or not checked
   ``czf_rx_align`` and to ``rx_idle``.
 * The whole ``czf_dispatch`` at full size, which would hold eight funnels of
   37,323 cells beside the rest. It is timed by its parts (see Cut parts).
-* ``full/czf_core_dp_lanes2`` was not repeated after the removal of the sweep
-  flag, and ``layout/czf_tx`` has not been run.
+* ``layout/czf_tx`` has not been run.
 * Hold timing, wire delay, clock skew and the recovery of the asynchronous
   resets. The layouts check these for the units they cover (see Layout,
   Results).
