@@ -360,8 +360,9 @@ Run time and memory
 
 The table gives the runs made on the final RTL of the core. The time is that
 of Yosys alone (``seconds.txt``), and the peak memory is the largest resident
-set of the run's ``make`` job, taken with ``/usr/bin/time -v``. Each ran on
-the shared 8-core machine beside other jobs.
+set of the run's ``make`` job, taken with ``/usr/bin/time -v``. The two
+schedule copy runs shared one job. Each ran on the shared 8-core machine
+beside other jobs.
 
 .. list-table::
    :header-rows: 1
