@@ -46,10 +46,12 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+CZF_UTILIZATION_czf_qsn_stage = 25
+CZF_DENSITY_czf_qsn_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
 
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
