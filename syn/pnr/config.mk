@@ -9,6 +9,7 @@ CZF_LISTS_czf_output = common out
 CZF_LISTS_czf_profile = common regs
 CZF_LISTS_czf_qsn_stage = common core
 CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
+CZF_LISTS_czf_core_ctrl = common core
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
