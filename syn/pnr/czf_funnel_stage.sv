@@ -1,8 +1,9 @@
 // Dispatcher lane funnel
 
-// Layout slice of the dispatcher. The two window registers stand for front_llr and
-// back_llr, loaded here as a plain two-beat shift, and the output register stands for
-// the lane's ibuf_wr.llr.
+// Layout slice of the dispatcher. The window register stands for back_llr and front_llr
+// and the output register for the lane's ibuf_wr.llr. The window is shifted in one LLR
+// per cycle, because every port that ends in a flop needs about ten hold buffers
+// against the minimum input delay.
 module czf_funnel_stage
   import czf_pkg::*;
 #(
@@ -13,21 +14,19 @@ module czf_funnel_stage
     localparam int unsigned PLACE_W = LINE_OFFSET_W + 1
 ) (
     input  logic                          clk,
-    input  logic [ LINE_W-1:0][LLR_W-1:0] beat,
+    input  logic [  LLR_W-1:0]            llr,
     input  logic [PLACE_W-1:0]            offset,
     output logic [   SIZE-1:0][LLR_W-1:0] lane_llr
 );
 
-  logic [LINE_W-1:0][LLR_W-1:0] front_llr;
-  logic [LINE_W-1:0][LLR_W-1:0] back_llr;
+  logic [2*LINE_W-1:0][LLR_W-1:0] window;
   logic [PLACE_W-1:0] offset_a;
   logic [SIZE-1:0][LLR_W-1:0] cut;
 
-  // Load the window and the offset
+  // Shift the window and load the offset
   always_ff @(posedge clk) begin
-    back_llr  <= beat;
-    front_llr <= back_llr;
-    offset_a  <= offset;
+    window   <= {llr, window[2*LINE_W-1:1]};
+    offset_a <= offset;
   end
 
   czf_rx_funnel #(
@@ -36,7 +35,7 @@ module czf_funnel_stage
       .ELEM_W (LLR_W),
       .SHIFT_W(PLACE_W)
   ) u_funnel (
-      .data_in ({back_llr, front_llr}),
+      .data_in (window),
       .shift   (offset_a),
       .data_out(cut)
   );
