@@ -61,5 +61,11 @@ CZF_REPAIR_czf_core_ctrl = $(CZF_ROOT)/syn/pnr/repair.tcl
 export PRE_CTS_TCL = $(CZF_REPAIR_$(CZF_UNIT))
 export PRE_GLOBAL_ROUTE_TCL = $(CZF_REPAIR_$(CZF_UNIT))
 
+# Repair setup past zero where the routed wires take the slack of the port paths
+CZF_SETUP_MARGIN_czf_core_ctrl = 20
+ifneq ($(CZF_SETUP_MARGIN_$(CZF_UNIT)),)
+export SETUP_SLACK_MARGIN = $(CZF_SETUP_MARGIN_$(CZF_UNIT))
+endif
+
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
