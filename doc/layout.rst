@@ -29,7 +29,12 @@ the unit is chosen with ``CZF_UNIT``.
      - ``WC`` (SS, 0.63 V, 100 C) for the flow, ``WC`` and ``BC`` (FF, 0.77 V,
        25 C) for every timing report
    * - Floorplan
-     - 40% core utilization, square core, 2 um margin, placement density 0.60
+     - 40% core utilization, square core, 2 um margin, placement density 0.60,
+       except ``czf_qsn_stage`` and ``czf_funnel_stage`` at 25% and 0.45
+   * - Timing repair
+     - The flow's own, except that the repair in ``czf_core_ctrl`` may add
+       buffers up to half its instance count (``syn/pnr/repair.tcl``) and
+       repairs setup to a margin of 20 ps
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
@@ -41,6 +46,15 @@ the unit is chosen with ``CZF_UNIT``.
 The constraints have no timing exception. The reset is timed like any other
 input, so the recovery and removal checks of the asynchronous resets are part
 of the slacks below.
+
+The port delays are counted from the ideal clock at the ``clk`` port, while the
+flops see the insertion delay of the clock tree (about 230 ps at ``WC`` in
+``czf_core_ctrl``). An input that ends in a flop therefore fails hold after
+clock tree synthesis until the flow's repair adds a chain of buffers to it,
+about ten per input. The flow's repair stops at buffers worth 20% of the
+instances, which is too few for a unit with many such inputs, so the limit is
+raised per unit in ``syn/pnr/config.mk``. On the output side the insertion
+delay comes out of the 1475 ps that a path from a flop to a port may take.
 
 RAM macros
 ----------
@@ -101,16 +115,19 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        synthesis step of ``make pnr-czf_profile``)
      - Whole with macros (``make pnr-czf_profile``)
    * - ``czf_core`` (one core)
-     - 368,971 of logic outside the stores, and 26,030 for the stage A slice
-       (the synthesis step of ``make pnr-czf_qsn_stage``)
+     - 368,971 of logic outside the stores, 26,030 for the stage A slice and
+       27,083 for the core control (the synthesis steps of
+       ``make pnr-czf_qsn_stage`` and ``make pnr-czf_core_ctrl``)
      - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
-       (``make pnr-czf_qsn_stage``)
+       (``make pnr-czf_qsn_stage``), and ``czf_core_ctrl`` whole
+       (``make pnr-czf_core_ctrl``)
    * - ``czf_output``
      - 41,036
      - None
    * - ``czf_dispatch``
-     - 245,748
-     - None
+     - 245,748, and 38,080 for one lane funnel between registers (the
+       synthesis step of ``make pnr-czf_funnel_stage``)
+     - One lane funnel, 512 LLRs in and 64 out (``make pnr-czf_funnel_stage``)
    * - ``czf_rx_framer``
      - 379,374
      - None
@@ -121,6 +138,12 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
 ``czf_qsn_stage`` (``syn/pnr/czf_qsn_stage.sv``) registers the header ``z``,
 the rotation and the APP word in front of ``czf_qsn`` and the rotated word
 behind it, as ``czf_core_dp`` does around each of its eight rotators.
+``czf_funnel_stage`` (``syn/pnr/czf_funnel_stage.sv``) puts one
+``czf_rx_funnel`` between a two-beat window register and a register for the
+lane's block, as ``czf_dispatch`` does for each of its eight lanes. Its window
+is shifted in one LLR per cycle, so only 14 inputs need hold buffers. The
+funnel itself has no flops, so 2,889 of its cells are the registers of the
+slice.
 
 Results
 -------
@@ -166,8 +189,30 @@ after the final report, buffers and tap cells included.
      - Pass, every net routed
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
-     - One lane of stage A at ``Z_MAX`` 64
-     - 26,030 after synthesis, not laid out
+     - One lane of stage A at ``Z_MAX`` 64, 25% utilization
+     - 31,756 after global routing (26,030 after synthesis)
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not complete, see below
+     - ``make pnr-czf_qsn_stage``
+   * - ``czf_core_ctrl``
+     - Whole, layout configuration
+     - 37,922 after global routing (27,083 after synthesis)
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not complete, see below
+     - ``make pnr-czf_core_ctrl``
+   * - ``czf_funnel_stage``
+     - One lane funnel of the dispatcher
+     - 38,080 after synthesis, not laid out
      - 0
      - 
      - 
@@ -175,7 +220,7 @@ after the final report, buffers and tap cells included.
      - 
      - 
      - Not run
-     - ``make pnr-czf_qsn_stage``
+     - ``make pnr-czf_funnel_stage``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -221,15 +266,113 @@ path of the final layout at ``WC`` runs from ``prof_req[42]`` to
 ``prof_rsp[27]`` between the two port delays, and the worst hold path at ``BC``
 runs from ``u_switch.first_read`` to ``u_switch.tag_first``.
 
+Stage A slice
+~~~~~~~~~~~~~
+
+The first run of ``czf_qsn_stage`` used the shared floorplan (40% and 0.60) and
+was stopped after the first iteration of the detailed router with 15,021
+violations left. The second run uses 25% utilization and a placement density
+of 0.45. Its figures before detailed routing are below, as the flow reports
+them over both corners.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Floorplan (ideal clocks)
+     - 26,030
+     - 1,146.3
+     - 32.6
+   * - Detailed placement (ideal clocks)
+     - 26,482
+     - 514.6
+     - 53.5
+   * - Clock tree synthesis
+     - 31,755
+     - 510.5
+     - 0.0
+   * - Global routing, after the flow's repair
+     - 31,756
+     - 413.4
+     - 29.2
+
+The hold repair of clock tree synthesis starts from 525 violating endpoints,
+the inputs of the APP register with up to -226.7 ps, and clears them with
+5,124 buffers. Global routing ends without overflow, at 23.7% of the routing
+resources, and its repair finds no setup or hold violation.
+The first two iterations of the detailed router left 13,282 and 3,065
+violations and took 71 and 27 minutes, and the router's memory peaked at
+11.6 GB. The run was in its third router iteration when these figures were
+taken, so its final slacks and violation count are not recorded here.
+
+Core control
+~~~~~~~~~~~~
+
+The first run of ``czf_core_ctrl`` stopped in clock tree synthesis. Its hold
+repair started from 1,820 violating endpoints, the worst a reset removal check
+at ``unload_desc[8]`` with -202.0 ps. The endpoints named in the repair's log
+are the row registers (``layer_word``, ``layer_shift``, ``layer_edge``) behind
+their input ports. It stopped at the flow's limit of 6,146 buffers with
+-75.8 ps left (``RSZ-0060``).
+
+The second run starts from the placement of the first, with the buffer limit
+raised to half the instance count and a setup margin of 20 ps for the flow's
+repair. Without that margin, global routing ended at -1.2 ps on
+``issue_rotation[10]``, so clock tree synthesis and global routing were run
+again with it before detailed routing. The figures of the second run are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Floorplan (ideal clocks)
+     - 28,673
+     - 184.2
+     - 7.2
+   * - Detailed placement (ideal clocks)
+     - 30,509
+     - 29.0
+     - 35.9
+   * - Clock tree synthesis
+     - 37,911
+     - 5.6
+     - 0.0
+   * - Global routing, after the flow's repair
+     - 37,922
+     - 11.7
+     - 17.6
+
+The hold repair adds 7,193 buffers, and with the clock tree the cell count
+goes from 30,509 to 37,911 and the utilization from 42% to 50%. Global routing ends without
+overflow, at 22.0% of the routing resources. Its worst setup path runs from
+``c_index[2]`` to the ``issue_valid[0]`` output at ``WC``, and the worst hold
+path from ``row_shift[378]`` to its row register at ``BC``. The paths from
+``c_index`` to the ``issue_valid`` and ``issue_rotation`` outputs take about
+230 ps of clock insertion delay and about 1240 ps from the flop's clock pin
+to the port, against the 1475 ps that the output delay leaves.
+Detailed routing of the second run had not started when these figures were
+taken. It waits for the stage A run to end, because the two detailed routers
+together need more memory than the build machine can spare beside its other
+jobs.
+
 Known limits
 ------------
 
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
   libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
   two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``czf_qsn_stage`` has not completed a layout, so it is left out of
-  ``PNR_UNITS``. Its one run reached detailed routing and was stopped for
-  time after the first router iteration, with 15,021 violations left. It can
-  still be laid out with ``make pnr-czf_qsn_stage``.
-* No layout covers the decoder core yet (the stage A slice has not completed),
-  nor ``czf_output``, ``czf_dispatch``, ``czf_tx`` or ``czf_rx_framer``.
+* ``czf_qsn_stage`` and ``czf_core_ctrl`` have not completed a layout, so they
+  are left out of ``PNR_UNITS``. Their second runs and their figures so far
+  are described above.
+* ``czf_funnel_stage`` is set up but has not been laid out, and no layout
+  covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
+* The hold buffers on the inputs of a unit come from the port constraints,
+  which count the minimum input delay from the ideal clock (see Flow
+  settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
+  ``czf_core_ctrl`` after clock tree synthesis.

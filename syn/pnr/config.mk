@@ -51,6 +51,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # Floorplan
 CZF_UTILIZATION_czf_qsn_stage = 25
 CZF_DENSITY_czf_qsn_stage = 0.45
+CZF_UTILIZATION_czf_funnel_stage = 25
+CZF_DENSITY_czf_funnel_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
