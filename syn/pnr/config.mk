@@ -9,6 +9,9 @@ CZF_LISTS_czf_output = common out
 CZF_LISTS_czf_profile = common regs
 CZF_LISTS_czf_qsn_stage = common core
 CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
+CZF_LISTS_czf_core_ctrl = common core
+CZF_LISTS_czf_funnel_stage = common rx
+CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -46,10 +49,25 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # Floorplan
+CZF_UTILIZATION_czf_qsn_stage = 25
+CZF_DENSITY_czf_qsn_stage = 0.45
+CZF_UTILIZATION_czf_funnel_stage = 25
+CZF_DENSITY_czf_funnel_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.60
+export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
+
+# Raise the repair's buffer allowance where the hold repair needs it
+CZF_REPAIR_czf_core_ctrl = $(CZF_ROOT)/syn/pnr/repair.tcl
+export PRE_CTS_TCL = $(CZF_REPAIR_$(CZF_UNIT))
+export PRE_GLOBAL_ROUTE_TCL = $(CZF_REPAIR_$(CZF_UNIT))
+
+# Repair setup past zero where the routed wires take the slack of the port paths
+CZF_SETUP_MARGIN_czf_core_ctrl = 20
+ifneq ($(CZF_SETUP_MARGIN_$(CZF_UNIT)),)
+export SETUP_SLACK_MARGIN = $(CZF_SETUP_MARGIN_$(CZF_UNIT))
+endif
 
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
