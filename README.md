@@ -57,12 +57,13 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
 | `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
-| `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard, output release order and progress, codeword flow and the profile-switch drain, 15 jobs ([doc/formal.rst](doc/formal.rst)) |
+| `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
+| `make formal-chain` | Codeword flow from the dispatcher input with the LLRs of one codeword marked, bounded at depth 18, runs starting at a beat boundary (outside CI, about 11 minutes) |
 | `make mutants-prove` | eqy proof of the mutant row listed as equivalent |
-| `make mutants-ci` | Every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
-| `make ci` | `lint`, `elab`, `coverage` (in place of `test`, so the suites are built once), `formal` and `mutants-prove`, then `mutants-ci` |
+| `make mutants-ci` | Runs each named test once without a fault, then every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
+| `make ci` | `lint`, `elab`, `coverage` (in place of `test`, so the suites are built once), `formal` and `mutants-prove`, with `mutants-ci` running beside them |
 | `make test-top-long` | The long top-level runs: every alignment offset at both word lengths, the accuracy codewords and 1,000 superframes at 2e-2 (outside CI, about 20 minutes) |
 | `make accuracy` | Frame error rate of the bit-exact model against a floating-point layered sum-product decoder (outside CI) |
 | `make synth` | Unit-by-unit synthesis to ASAP7 and static timing at the slow corner (outside CI) |
@@ -95,11 +96,13 @@ coverage and the design review.
 | False losses of lock over 1,000 superframes at 2e-2 | none | none in the framer testbench, none at the top level with 8,000 codewords compared | `make test-framer`, `make test-top-long` |
 | Alignment word at every bit offset, AW_LEN 32 and 128 | every offset | 256 of 256 at both lengths | `make test-top-long` |
 | Transmit line busy while payload is offered, Z = 17, 64, 100, 256 and n = 128, 136, 192, 255, 256, and from the first beat after an enable | every cycle | every cycle | `make test-tx`, `make test-top` |
+| Transmit line against the model with payload gaps and line stalls, Z = 17 and n = 306, and stops with a slow payload source | bit for bit, idle after every stop | passes (`n306_gaps`, `slow_source_stops`) | `make test-tx` |
 | Receive input rate, Z = 32, 60, 64, 100, 128 | every cycle | 1.000 beats per cycle | `make test-framer`, `make test-top` |
 | Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (637 of 637, 12 excluded with reasons) | `make coverage` |
 | Branch coverage of `rtl/` | at least 90% | 99.31% (1,007 of 1,014, 4 excluded with reasons) | `make coverage` |
 | Named cover points of the test plan | every point hit | 183 of 184 (`qbuf_full` not hit, see known issues) | `make coverage` |
-| Formal proofs | every job passes | 15 of 15 | `make formal` |
+| Formal proofs | every job passes | 17 of 17 | `make formal` |
+| Formal flow from the dispatcher input, depth 18 | passes | passes | `make formal-chain` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
 | Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
 | Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, layout configuration | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps (setup/hold), 0 DRC | `make pnr-czf_profile` |
@@ -141,14 +144,14 @@ its blocks, and the synthesis document gives the paths across each cut.
 
 Each line is a failing test, a missed target or a part not yet built or run.
 
-- Synthesis: the full-size encoder (`full/czf_encoder`) and the layout-size
-  core with its arrays as macros (`layout/czf_core_macro`) have not been
-  synthesized since the short codeword path and the final check. A new run
-  of the encoder was stopped for lack of memory beside the other jobs of this
-  machine. The core datapath row predates the removal of the sweep flag. The
-  receive framer and the full-size dispatcher are timed by parts, and the
-  whole full-size design does not fit this machine (`make synth`,
-  doc/synthesis.rst).
+- Synthesis: the full-size encoder (`full/czf_encoder`) has not been
+  synthesized since the short codeword path and the bank refill signal of
+  the gearbox fix. Its row (+559.0 ps) comes from the earlier RTL. Of two new
+  runs one was stopped for time and one for lack of memory beside the other
+  jobs of this machine, and no third run fitted (the earlier run took 6,508 s
+  and more than 8 GB). The receive framer and the full-size dispatcher are
+  timed by parts, and the whole full-size design does not fit this machine
+  (`make synth`, doc/synthesis.rst).
 - Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
   pass. No layout covers a core, the output unit, the dispatcher, the framers
   or the transmit side. The core slice `czf_qsn_stage` (26,030 cells after the
@@ -171,12 +174,15 @@ Each line is a failing test, a missed target or a part not yet built or run.
   at this configuration. This is reasoning, not a proof. `qbuf_lane_share`
   covers the eight-entry case. `make coverage` prints the point as a known
   issue and does not fail on it.
-- Formal: the codeword flow proof is bounded at 16 cycles and uses a commit
-  source in place of the dispatcher, so it does not prove that the n-th commit
-  holds the n-th input codeword's LLRs. The core control is proved at a
-  reduced configuration (2 lanes, 4 column words, Z_MAX 16), and no bound from
-  a codeword's last LLR to its packet end is proved (`make formal`,
-  doc/formal.rst).
+- Formal: the flow from the dispatcher input (`make formal-chain`) is
+  bounded at depth 18, covers only runs that start at a beat boundary and
+  runs outside CI (about 11 minutes). The codeword flow proof in CI is
+  bounded at 16 cycles and starts at the commit. The latency bound (a packet
+  ends within 13 cycles of its commit) is proved only at the smallest
+  profile with abstract cores that return within 8 cycles, and no bound from
+  release to packet end under backpressure is proved. The core control is
+  proved at a reduced configuration (2 lanes, 4 column words, Z_MAX 16)
+  (`make formal`, doc/formal.rst).
 - Mutants: m01 (dispatcher descriptor write) survives and is waived, because
   the cores sample the descriptor only with its commit pulse. An eqy proof on
   a wrapper that shows the descriptor only with that pulse did not finish.
@@ -198,8 +204,6 @@ Each line is a failing test, a missed target or a part not yet built or run.
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
-- The output unit's release-bound assertion restarts its count whenever
-  `tready` is low, so under random backpressure it does not bound a long hold.
 - CI time: `.ci/run` took 45 and 50 minutes in two runs on this 8-core
   machine, each shared with a layout run, against the aim of half an hour.
   Lint, elab, coverage, the proofs and the eqy proof took about 20 minutes
