@@ -113,7 +113,10 @@ doc/synthesis.rst). Every run meets 1.875 ns. "Final" rows were synthesized
 from the RTL of this release, "unchanged" rows from an earlier RTL whose
 sources for that run have not changed, and "older" rows from an RTL that has
 changed since and must be run again. Parts runs time a unit without some of
-its blocks, and the synthesis document gives the paths across each cut.
+its blocks, and the synthesis document gives the paths across each cut. After
+these runs the package gained the alignment word chunk count, a function that
+`czf_hunt` and the receive position check now share. Their Yosys netlists are
+identical before and after the move, and no other unit calls it.
 
 | Run | Cells | Worst slack (ps) | RTL |
 |---|---|---|---|
@@ -122,7 +125,7 @@ its blocks, and the synthesis document gives the paths across each cut.
 | `full/czf_core_ctrl` | 29,642 | +109.4 | unchanged |
 | `full/czf_core_unload` with the final check | 306,761 | +220.3 | unchanged |
 | `full/czf_core_check` | 148,607 | +622.5 | unchanged |
-| `full/czf_core_dp_lanes2` (two of eight lanes) | 579,161 | +353.7 | older |
+| `full/czf_core_dp_lanes2` (two of eight lanes) | 565,956 | +351.5 | final |
 | `full/czf_hunt` | 278,282 | +476.4 | unchanged |
 | `full/czf_encoder` | 1,335,758 | +559.0 | older |
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
@@ -134,7 +137,7 @@ its blocks, and the synthesis document gives the paths across each cut.
 | `full/czf_output` | 97,862 | +627.3 | final |
 | `full/czf_regs` | 9,180 | +549.8 | final |
 | `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | final |
-| `layout/czf_core_macro` (arrays as macros) | 509,463 | +9.9 | older |
+| `layout/czf_core_macro` (arrays as macros) | 538,950 | +34.1 | final |
 | `layout/czf_rx_framer_shell` | 65,507 | +778.2 | final |
 | `layout/czf_dispatch` | 245,748 | +264.0 | final |
 | `layout/czf_output` | 40,864 | +703.7 | final |
@@ -153,13 +156,26 @@ Each line is a failing test, a missed target or a part not yet built or run.
   timed by parts, and the whole full-size design does not fit this machine
   (`make synth`, doc/synthesis.rst).
 - Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
-  pass. No layout covers a core, the output unit, the dispatcher, the framers
-  or the transmit side. The core slice `czf_qsn_stage` (26,030 cells after the
-  flow's synthesis step, `make pnr-czf_qsn_stage`) is not in `PNR_UNITS`. Its
-  one attempt reached detailed routing and was stopped for time after the
-  first router iteration, with 15,021 violations left. One core at the layout size has about 369,000
-  cells of logic outside its arrays, far past the 40,000 cells a layout unit
-  may have.
+  pass. No layout of a core, the output unit, the dispatcher, the framers or
+  the transmit side has passed. The core slice `czf_qsn_stage` (26,030 cells
+  after the flow's synthesis step) had 15,021 router violations left after
+  the first router iteration of its first attempt, at 40% utilization. Its
+  second attempt, at 25% utilization, had 13,282 after the first iteration
+  and 3,065 after the second, and had not finished at this release
+  (`make pnr-czf_qsn_stage`). The core control `czf_core_ctrl` (27,083 cells
+  after synthesis) stopped in clock tree synthesis on its first attempt,
+  when the hold repair reached the flow's buffer limit. Its second attempt
+  ended global routing with +11.7 ps setup and +17.6 ps hold and had not
+  started detailed routing at this release (`make pnr-czf_core_ctrl`). The
+  dispatcher slice `czf_funnel_stage` (one lane funnel, 38,080 cells) is set
+  up and has not run, and no attempt was made at `czf_output`, `czf_tx` or
+  `czf_rx_framer`. One core at the layout size has about 389,000 cells of
+  logic outside its arrays, far past the 40,000 cells a layout unit may
+  have.
+- Layout hold: the 50 ps minimum input delay is counted from the ideal
+  clock, while the flops see about 230 ps of clock tree delay, so every input
+  that ends in a flop needs about ten hold buffers. These are about a fifth
+  of the cells of `czf_qsn_stage` and `czf_core_ctrl`.
 - Gate level: the whole layout configuration was not synthesized to a netlist
   here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
   the encoder), so `make gate` (the reset check from X of the whole top and
