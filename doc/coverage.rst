@@ -174,11 +174,8 @@ does not build that point.
 Results
 -------
 
-The figures below come from the suites of ``make coverage`` except the
-full-size top level (``coverage-top``), followed by
-``make coverage-report COVER_SUITES="core tx framer out stats top-layout"``.
-The full-size top-level run has not been measured yet, so the register cases
-that run only on that build are not in these figures.
+The figures below come from ``make coverage``, which runs every suite of
+``make test``, the full-size top level included, on the coverage builds.
 
 .. list-table::
    :header-rows: 1
@@ -188,17 +185,13 @@ that run only on that build are not in these figures.
      - Measured
    * - Line coverage of ``rtl/``
      - at least 90%
-     - 98.74% (625 of 633, 12 excluded)
+     - 100.00% (627 of 627, 12 excluded)
    * - Branch coverage of ``rtl/``
      - at least 90%
-     - 98.01% (984 of 1004, 4 excluded)
+     - 99.51% (1,009 of 1,014, 4 excluded)
    * - Named cover points hit
-     - all 183
-     - 182, ``qbuf_full`` is not hit
-
-Every unreached line and branch is in the register block (``czf_regs``,
-``czf_profile``, ``czf_validator`` and ``czf_switch``). Most of the register
-cases run only on the full-size build, which this measurement did not include.
+     - all 184
+     - 183, ``qbuf_full`` is not hit
 
 ``qbuf_full`` is not hit in any suite. Nine entries in one lane of the Q buffer
 need the next layer to push in that lane before the current layer pops, which
