@@ -98,12 +98,14 @@ transmit unit returns ``tx_idle``, the framer ``rx_state``
 Framer to dispatcher
 ~~~~~~~~~~~~~~~~~~~~
 
-A valid and ready stream of ``czf_rx_beat_t``. Each codeword starts at LLR 0 of
-a beat (``cw_start``) and takes ``ceil(n/256)`` beats. ``count`` is 256 on
-every beat except the codeword's last (``cw_last``), where it gives the valid
-LLRs. ``cw_index`` and ``align_len`` (``L`` for codeword 0, else 0) are
-constant over the codeword. Alignment LLRs are already pinned. The dispatcher
-clamps -16 to -15.
+A valid and ready stream of ``czf_rx_beat_t`` that carries runs of whole
+superframes, as the line has them, so a codeword can start anywhere in a beat.
+A run starts in a ``cw_start`` beat at LLR ``256 - count`` and ends in a
+``cw_last`` beat with LLRs ``0`` to ``count - 1``. ``count`` is 256 inside a
+run. ``align_len`` is ``AW_LEN`` on a run start, otherwise 0, and the
+dispatcher finds the codeword boundaries from ``n``. Alignment LLRs are
+already pinned. The dispatcher clamps -16 to -15. The receive document
+(Delivery) gives the whole field table.
 
 Dispatcher to cores
 ~~~~~~~~~~~~~~~~~~~
