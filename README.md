@@ -106,7 +106,7 @@ coverage and the design review.
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
 | Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
 | Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, layout configuration | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps (setup/hold), 0 DRC | `make pnr-czf_profile` |
-| Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases | `make gate-units` |
+| Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
 doc/synthesis.rst). Every run meets 1.875 ns. "Final" rows were synthesized
@@ -184,7 +184,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
   here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
   the encoder), so `make gate` (the reset check from X of the whole top and
   `e2e_layout_z64` on the whole netlist) has not run. `make gate-units` passes
-  with eleven unit netlists in the RTL top (the encoder, the hunt correlators,
+  with eleven unit netlists in the RTL top on the RTL before the transmit
+  fixes of this release, and has not run since (the encoder, the hunt correlators,
   the QSN and the remaining units stay RTL), and its reset check from X covers
   the register and profile netlists only, so the stream outputs' reset state
   is not checked at gate level.
