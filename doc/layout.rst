@@ -190,14 +190,14 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
      - One lane of stage A at ``Z_MAX`` 64, 25% utilization
-     - 31,756 after global routing (26,030 after synthesis)
+     - 31,756 (26,030 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Not complete, see below
+     - 402.6
+     - 81.4
+     - 1,109.9
+     - 38.9
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_qsn_stage``
    * - ``czf_core_ctrl``
      - Whole, layout configuration
@@ -303,10 +303,12 @@ The hold repair of clock tree synthesis starts from 525 violating endpoints,
 the inputs of the APP register with up to -226.7 ps, and clears them with
 5,124 buffers. Global routing ends without overflow, at 23.7% of the routing
 resources, and its repair finds no setup or hold violation.
-The first two iterations of the detailed router left 13,282 and 3,065
-violations and took 71 and 27 minutes, and the router's memory peaked at
-11.6 GB. The run was in its third router iteration when these figures were
-taken, so its final slacks and violation count are not recorded here.
+The detailed router took ten iterations (13,282, 3,065, 2,530, 91, 9, 8, 6,
+5, 5 and 0 violations) and 2 hours 39 minutes on a machine shared with other
+jobs, and its memory peaked at 11.9 GB. The worst setup path of the final
+layout at ``WC`` runs from ``shift_a[0]`` to ``data_out[371]`` through the
+rotator, and the worst hold path at ``BC`` runs from the input port
+``data_in[410]`` to ``source_a[410]``.
 
 Core control
 ~~~~~~~~~~~~
@@ -367,9 +369,8 @@ Known limits
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
   libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
   two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``czf_qsn_stage`` and ``czf_core_ctrl`` have not completed a layout, so they
-  are left out of ``PNR_UNITS``. Their second runs and their figures so far
-  are described above.
+* ``czf_core_ctrl`` has not completed a layout, so it is left out of
+  ``PNR_UNITS``. Its second run and its figures so far are described above.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
 * The hold buffers on the inputs of a unit come from the port constraints,

@@ -106,6 +106,7 @@ coverage and the design review.
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
 | Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
 | Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, layout configuration | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps (setup/hold), 0 DRC | `make pnr-czf_profile` |
+| Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, layout configuration | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps (setup/hold), 0 DRC | `make pnr-czf_qsn_stage` |
 | Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
@@ -160,13 +161,10 @@ Each line is a failing test, a missed target or a part not yet built or run.
   timed by parts, and the whole full-size design does not fit this machine
   (`make synth`, doc/synthesis.rst).
 - Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
-  pass. No layout of a core, the output unit, the dispatcher, the framers or
-  the transmit side has passed. The core slice `czf_qsn_stage` (26,030 cells
-  after the flow's synthesis step) had 15,021 router violations left after
-  the first router iteration of its first attempt, at 40% utilization. Its
-  second attempt, at 25% utilization, had 13,282 after the first iteration
-  and 3,065 after the second, and had not finished at this release
-  (`make pnr-czf_qsn_stage`). The core control `czf_core_ctrl` (27,083 cells
+  pass, and of the core only the stage A slice `czf_qsn_stage` passes (on its
+  second attempt, at 25% utilization). No layout of the core control, the
+  output unit, the dispatcher, the framers or the transmit side has passed.
+  The core control `czf_core_ctrl` (27,083 cells
   after synthesis) stopped in clock tree synthesis on its first attempt,
   when the hold repair reached the flow's buffer limit. Its second attempt
   ended global routing with +11.7 ps setup and +17.6 ps hold and had not
@@ -225,11 +223,11 @@ Each line is a failing test, a missed target or a part not yet built or run.
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
-- CI time: `.ci/run` took 45 and 50 minutes in two runs on this 8-core
-  machine, each shared with a layout run, against the aim of half an hour.
-  Lint, elab, coverage, the proofs and the eqy proof took about 20 minutes
-  side by side, and the mutant pool about 28 to 35 minutes, led by the framer
-  and top-level rows.
+- CI time: `.ci/run` on a clean clone of this release took 1,710 s on this
+  8-core machine beside a layout run, with the mutant pool held to three rows
+  at a time (`MUTANT_CI_JOBS=3`) and a compiler cache partly filled by an
+  earlier stopped run, so it is not a cold figure. It has not been timed on
+  a cold cache against the aim of half an hour.
   `make test-top-long` (about 19 minutes) runs outside CI.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
