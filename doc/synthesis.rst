@@ -245,18 +245,18 @@ missing from the table was not made (see the last section).
      - not recorded
      - Unchanged
    * - ``full/czf_tx_framer``
-     - 45,660
+     - 45,601
      - 2,491
-     - 4,208
-     - 160.3
-     - 432.5
+     - 4,200
+     - 42.4
+     - 331.1
      - Final
    * - ``full/czf_tx_gearbox``
-     - 145,564
+     - 145,938
      - 4,447
-     - 12,229
-     - 419.6
-     - 419.6
+     - 12,238
+     - 476.1
+     - 476.1
      - Final
    * - ``full/czf_rx_framer_shell`` (without ``czf_hunt``)
      - 65,423
@@ -507,6 +507,12 @@ their cycles are meant to be unchanged. An assertion checks the registered
 positions against the base. ``make test-tx`` passes in both builds (25 and
 39 cases, every line-rate case at 100 %), and ``make test-top-layout`` (9
 cases) and ``make test-top`` (36 cases) pass.
+
+After the framer was changed to keep taking payload while the piece that
+stops the side waits for it, the worst path runs from the ``ctrl`` input port
+(the enable) to a framer register with 42.4 ps of slack, and the worst path
+between flops has 331.1 ps. The gearbox, with the refill rule for a released
+parity bank, has 476.1 ps between flops.
 
 No other run has a negative slack.
 

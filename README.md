@@ -130,8 +130,8 @@ identical before and after the move, and no other unit calls it.
 | `full/czf_hunt` | 278,282 | +476.4 | unchanged |
 | `full/czf_encoder` | 1,335,758 | +559.0 | older |
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
-| `full/czf_tx_framer` | 45,660 | +160.3 | older |
-| `full/czf_tx_gearbox` | 145,564 | +419.6 | older |
+| `full/czf_tx_framer` | 45,601 | +42.4 | final |
+| `full/czf_tx_gearbox` | 145,938 | +476.1 | final |
 | `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,423 | +767.8 | final |
 | `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | final |
 | `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | final |
@@ -148,10 +148,6 @@ identical before and after the move, and no other unit calls it.
 
 Each line is a failing test, a missed target or a part not yet built or run.
 
-- Synthesis: the transmit framer and gearbox rows come from the RTL before
-  the fixes of this release (the refill of a released parity bank and the
-  payload taken for a stopping piece). Their new runs had not finished at
-  this release.
 - Synthesis: the full-size encoder (`full/czf_encoder`) has not been
   synthesized since the short codeword path and the bank refill signal of
   the gearbox fix. Its row (+559.0 ps) comes from the earlier RTL. Of two new
