@@ -160,8 +160,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
   pass, and of the core only the stage A slice `czf_qsn_stage` passes (on its
   second attempt, at 25% utilization). No layout of the core control, the
   output unit, the dispatcher, the framers or the transmit side has passed.
-  The core control `czf_core_ctrl` (27,083 cells
-  after synthesis) stopped in clock tree synthesis on its first attempt,
+  The core control `czf_core_ctrl` (27,083 cells after synthesis) stopped
+  in clock tree synthesis on its first attempt,
   when the hold repair reached the flow's buffer limit. Its second attempt
   ended global routing with +11.7 ps setup and +17.6 ps hold and had not
   started detailed routing at this release (`make pnr-czf_core_ctrl`). The
@@ -177,12 +177,12 @@ Each line is a failing test, a missed target or a part not yet built or run.
 - Gate level: the whole layout configuration was not synthesized to a netlist
   here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
   the encoder), so `make gate` (the reset check from X of the whole top and
-  `e2e_layout_z64` on the whole netlist) has not run. `make gate-units` passes
-  with eleven unit netlists in the RTL top on the RTL before the transmit
-  fixes of this release, and has not run since (the encoder, the hunt correlators,
-  the QSN and the remaining units stay RTL), and its reset check from X covers
-  the register and profile netlists only, so the stream outputs' reset state
-  is not checked at gate level.
+  `e2e_layout_z64` on the whole netlist) has not run. `make gate-units` puts
+  eleven unit netlists in the RTL top (the encoder, the hunt correlators, the
+  QSN and the remaining units stay RTL). It passed on the RTL before the
+  transmit fixes of this release and has not run since. Its reset check from
+  X covers the register and profile netlists only, so the stream outputs'
+  reset state is not checked at gate level.
 - Coverage: cover point `qbuf_full` (a lane of the Q buffer holding all nine
   entries) is never hit. By the issue rules a lane holds at most one entry per
   column block, eight at `NB_MAX` 64, so the ninth entry appears unreachable
