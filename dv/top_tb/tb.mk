@@ -24,29 +24,20 @@ TOP_TB_VERILATE = $(VERILATOR) --cc --exe -j $(JOBS) --assert \
 TOP_TB_COMPILE = $(MAKE) --no-print-directory -j $(JOBS) -f Vtop.mk \
   OPT_FAST=$(TOP_TB_OPT_FAST) OPT_SLOW=$(TOP_TB_OPT_SLOW) Vtop
 
-# Full-size top (six cores, Z_MAX 256). TOP_CORES=1 builds the one-core wrapper for early end-to-end runs.
-TOP_CORES ?= 6
-ifeq ($(TOP_CORES),1)
-TOP_TB_TOP := czf_top_one_core
-TOP_TB_WRAPPER := $(TOP_TB_DIR)/czf_top_one_core.sv
-TOP_TB_OUT := $(BUILD)/top_tb/one_core
-else
-TOP_TB_TOP := czf_top
-TOP_TB_WRAPPER :=
+# Full-size top (six cores, Z_MAX 256)
 TOP_TB_OUT := $(BUILD)/top_tb/full
-endif
 TOP_TB_BIN := $(TOP_TB_OUT)/Vtop
 
 # Layout top (two cores, Z_MAX 64), also used by the gate-level test and the top-level mutants
 TOP_TB_LAYOUT_OUT := $(BUILD)/top_tb/layout
 TOP_TB_LAYOUT_BIN := $(TOP_TB_LAYOUT_OUT)/Vtop
 
-$(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS) $(TOP_TB_WRAPPER) $(MODEL_LIB)
+$(TOP_TB_BIN): $(TOP_TB_SRCS) $(TOP_TB_HDRS) $(TOP_TB_RTL) $(TOP_TB_PROPS) $(MODEL_LIB)
 	@mkdir -p $(TOP_TB_OUT)
 	@echo "top: building the full-size top in $(TOP_TB_OUT)"
 	@start=$$(date +%s); \
-	$(TOP_TB_VERILATE) --prefix Vtop --top-module $(TOP_TB_TOP) -Mdir $(TOP_TB_OUT) \
-	  -f rtl/czf.f $(TOP_TB_WRAPPER) $(TOP_TB_PROPS) $(call cover_args,top) \
+	$(TOP_TB_VERILATE) --prefix Vtop --top-module czf_top -Mdir $(TOP_TB_OUT) \
+	  -f rtl/czf.f $(TOP_TB_PROPS) $(call cover_args,top) \
 	  $(abspath $(TOP_TB_SRCS)) $(abspath $(MODEL_LIB)) -o Vtop >$(TOP_TB_OUT)/build.log 2>&1 \
 	  && echo "top: full-size top verilated in $$(( $$(date +%s) - start )) s" \
 	  && $(TOP_TB_COMPILE) -C $(TOP_TB_OUT) >>$(TOP_TB_OUT)/build.log 2>&1 \
