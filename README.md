@@ -18,9 +18,11 @@ cores and releases the payload in input order.
  APB <--> czf_regs <--> czf_profile (four profiles, validator, schedule broadcast)   --> irq
 ```
 
-This is release 1.0. It has every feature below and no known data corruption
-or hang. The known issues at the end list the targets and checks that it does
-not yet meet.
+The block has every feature below and no known data corruption or hang. It is
+not yet a release, because the layout of every unit (`make pnr`) and the
+gate-level test of every unit's netlist (`make gate-units`) have not passed.
+The known issues at the end list the targets and checks that it does not yet
+meet.
 
 ## Features
 
