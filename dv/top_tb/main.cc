@@ -27,6 +27,12 @@ static Build placement(const TestCase& test) {
   return test.name.rfind("reset_", 0) == 0 ? Build::kLayout : Build::kFull;
 }
 
+// Match a case name exactly, or every name that starts with the text before a final '*'
+static bool selected(const std::string& name, const std::string& pattern) {
+  if (!pattern.empty() && pattern.back() == '*') return name.compare(0, pattern.size() - 1, pattern, 0, pattern.size() - 1) == 0;
+  return name == pattern;
+}
+
 int main(int argc, char** argv) {
   // Keep progress lines in order when the output goes to a file
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
@@ -34,8 +40,10 @@ int main(int argc, char** argv) {
   Options options;
   std::string only;
   bool every_build = false;
+  bool list_only = false;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--long")) options.long_run = true;
+    if (!std::strcmp(argv[i], "--list")) list_only = true;
     if (!std::strcmp(argv[i], "--every-build")) every_build = true;
     if (!std::strncmp(argv[i], "--only=", 7)) only = argv[i] + 7;
   }
@@ -56,18 +64,24 @@ int main(int argc, char** argv) {
   int expected_failures = 0;
   int elsewhere = 0;
   int not_run = 0;
+  int listed = 0;
   std::vector<std::string> failures;
 
   // Mutant runs end at the first unexpected failure to save time
   const bool stop_first = std::getenv("TOP_TB_STOP_FIRST") != nullptr;
   for (const TestCase& test : cases) {
-    if (!only.empty() && test.name.find(only) == std::string::npos) continue;
+    if (!only.empty() && !selected(test.name, only)) continue;
     if (placement(test) != here && !every_build) {
       ++elsewhere;
       continue;
     }
     if (!options.long_run && !test.in_ci && only.empty()) {
       std::printf("top: %s: not run in CI, it is part of the long runs\n", test.name.c_str());
+      continue;
+    }
+    if (list_only) {
+      std::printf("top: %s: would run\n", test.name.c_str());
+      ++listed;
       continue;
     }
     if (stop_first && failed) {
@@ -110,6 +124,12 @@ int main(int argc, char** argv) {
       std::printf("top: %s: FAIL: %s (%.1f s)\n", test.name.c_str(), reason.c_str(), seconds);
     }
     std::fflush(stdout);
+  }
+
+  // Name the cases a pattern picks without running them
+  if (list_only) {
+    std::printf("top: %d case(s) listed%s\n", listed, elsewhere ? ", more on the other build" : "");
+    return listed ? 0 : 1;
   }
 
   double suite_seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - suite_start).count();

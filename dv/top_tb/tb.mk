@@ -73,9 +73,10 @@ test-top-layout: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS)
 
 # Long runs outside CI. The alignment offsets fit the layout build, and the default-code runs need the full size.
+# A pattern ending in '*' picks every case whose name starts with the text before it.
 test-top-long: $(TOP_TB_LAYOUT_BIN) $(TOP_TB_BIN)
-	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only=long_
-	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only=long_
+	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only='long_*'
+	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only='long_*'
 
 test-top-layout-long: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long
