@@ -17,6 +17,7 @@ namespace top_tb { const std::vector<TestCase>& corner_tests(); }
 namespace top_tb { const std::vector<TestCase>& long_tests(); }
 namespace top_tb { const std::vector<TestCase>& stress_tests(); }
 namespace top_tb { const std::vector<TestCase>& tx_stop_tests(); }
+namespace top_tb { const std::vector<TestCase>& probe_tests(); }
 
 // Cases listed as known issues in the README
 static const std::set<std::string> kExpectedFailures = {};
@@ -57,6 +58,7 @@ int main(int argc, char** argv) {
   for (const TestCase& test : long_tests()) cases.push_back(test);
   for (const TestCase& test : stress_tests()) cases.push_back(test);
   for (const TestCase& test : tx_stop_tests()) cases.push_back(test);
+  for (const TestCase& test : probe_tests()) cases.push_back(test);
 
   const Build here = kLayoutBuild ? Build::kLayout : Build::kFull;
   std::printf("top: %s build, %d cores, Z_MAX %d\n", kLayoutBuild ? "layout" : "full-size", kCores, kZMax);
