@@ -28,9 +28,15 @@ struct TestCase {
 const std::vector<TestCase>& register_tests();
 const std::vector<TestCase>& traffic_tests();
 
-// Transmit runs from the line bit of each enable, checked against the model; returns the superframes
-int check_stopped_runs(Bench& b, const czf::Profile& profile, const czf::FramerSettings& framer,
-                       const std::vector<long>& starts, const std::string& label);
+// Transmit runs from the line bit of each enable, checked against the model
+struct StoppedSuperframe {
+  int run;
+  int profile;
+  long start;
+};
+std::vector<StoppedSuperframe> check_stopped_runs(Bench& b, const std::vector<const czf::Profile*>& candidates,
+                                                  const czf::FramerSettings& framer, const std::vector<long>& starts,
+                                                  const std::string& label);
 czf::Profile read_profile_file(Bench& b, const std::string& path);
 
 }  // namespace top_tb

@@ -162,7 +162,7 @@ void reset_tx_traffic(Bench& b, const Options&) {
     b.wait_status(kStTxIdle, kStTxIdle, 100000, "TX_IDLE after the run");
     b.txp.on = false;
     b.run(100);
-    int superframes = check_stopped_runs(b, profile, framer, {0}, label + " after reset");
+    size_t superframes = check_stopped_runs(b, {&profile}, framer, {0}, label + " after reset").size();
     b.check(superframes >= 3, label + ": " + std::to_string(superframes) + " superframes after reset");
 
     // Free the profile slots for the next round
@@ -408,6 +408,93 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   b.check(b.read(kRegFramerCfg) == framer_cfg(64), "FRAMER_CFG changed by a refused write");
 }
 
+// Transmit stop and switch requested a few cycles apart, so both take the same boundary, and
+// restarts while a switch of the stopped side loads
+
+void tx_stop_with_switch(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  czf::Rng& rng = b.rng;
+  const czf::Profile profiles[3] = {make_profile(24, 4, 12, 2, b.data_rng), make_profile(17, 4, 8, 2, b.data_rng),
+                                    make_profile(64, 5, 16, 3, b.data_rng)};
+  int k = profiles[0].k();
+  for (const czf::Profile& profile : profiles) k = std::min(k, profile.k());
+  czf::FramerSettings framer = random_settings(b.data_rng, k);
+  b.write_framer(framer);
+  for (int p = 0; p < 3; ++p) load(b, p + 1, profiles[p]);
+  b.select(true, 1);
+  b.write(kRegIrqStatus, kIrqAll);
+
+  b.clear_records();
+  b.txp.gap = 0.6;
+  b.txc.stall = 0.3;
+  b.txp.on = true;
+  int current = 0;
+  int pending_restarts = 0;
+  std::vector<long> starts;
+  std::vector<int> first_profile;
+  std::vector<int> switched_to;
+  bool restart_pending = false;
+  for (int round = 0; round < 10; ++round) {
+    starts.push_back(static_cast<long>(b.txc.line.size()));
+    first_profile.push_back(current);
+    b.write(kRegCtrl, 1);
+    if (restart_pending) {
+      uint32_t status = b.read(kRegStatus);
+      if (status & kStTxSwitchPending) ++pending_restarts;
+      b.wait_status(kStTxSwitchPending, 0, 5000, "switch of the stopped side");
+      b.write(kRegIrqStatus, kIrqTxSwitchDone);
+    }
+    b.run(100 + static_cast<long>(below(rng, 1400)));
+
+    // Both requests close together, in either order
+    const int next = (current + 1 + static_cast<int>(below(rng, 2))) % 3;
+    const bool stop_first = below(rng, 2) == 0;
+    const long gap = static_cast<long>(below(rng, 8));
+    ApbResult first = b.apb(true, stop_first ? kRegCtrl : kRegTxSelect, stop_first ? 0u : static_cast<uint32_t>(next + 1));
+    b.run(gap);
+    ApbResult second = b.apb(true, stop_first ? kRegTxSelect : kRegCtrl, stop_first ? static_cast<uint32_t>(next + 1) : 0u);
+    b.check(!first.error && !second.error, "stop or select refused in round " + std::to_string(round));
+    b.wait_status(kStTxIdle | kStTxSwitchPending, kStTxIdle, 100000, "stop and switch");
+    uint32_t status = b.read(kRegStatus);
+    b.check(tx_active_of(status) == next + 1, "TX_ACTIVE " + std::to_string(tx_active_of(status)) + " after a switch to " +
+                                                  std::to_string(next + 1));
+    b.check((b.read(kRegIrqStatus) & kIrqTxSwitchDone) != 0, "TX_SWITCH_DONE not set after a switch with a stop");
+    b.write(kRegIrqStatus, kIrqTxSwitchDone);
+    switched_to.push_back(next);
+    std::printf("  round %d: %s then %s %ld cycles later, profile %d to %d\n", round, stop_first ? "stop" : "select",
+                stop_first ? "select" : "stop", gap, current + 1, next + 1);
+    current = next;
+
+    // Now and then select again on the stopped side and enable at once
+    restart_pending = below(rng, 2) == 0;
+    if (restart_pending) {
+      current = (current + 1 + static_cast<int>(below(rng, 2))) % 3;
+      b.write(kRegTxSelect, static_cast<uint32_t>(current + 1));
+    }
+  }
+  b.wait_status(kStTxSwitchPending, 0, 5000, "last switch");
+  b.txp.on = false;
+  b.run(100);
+
+  // Each run starts with its own profile and changes at most once, to the profile switched to
+  const std::vector<const czf::Profile*> candidates = {&profiles[0], &profiles[1], &profiles[2]};
+  std::vector<StoppedSuperframe> found = check_stopped_runs(b, candidates, framer, starts, "stop with switch");
+  for (size_t i = 0; i < found.size(); ++i) {
+    const StoppedSuperframe& sf = found[i];
+    bool opens = i == 0 || found[i - 1].run != sf.run;
+    std::string where = "run " + std::to_string(sf.run) + " at line bit " + std::to_string(sf.start);
+    if (opens) {
+      b.check(sf.profile == first_profile[sf.run], where + " starts with profile " + std::to_string(sf.profile + 1) +
+                                                       ", expected " + std::to_string(first_profile[sf.run] + 1));
+    } else if (sf.profile != found[i - 1].profile) {
+      b.check(sf.profile == switched_to[sf.run] && found[i - 1].profile == first_profile[sf.run],
+              where + " changes to profile " + std::to_string(sf.profile + 1));
+    }
+  }
+  std::printf("  %zu superframes in %zu runs match the model, %d restarts while a switch was pending\n", found.size(),
+              starts.size(), pending_restarts);
+}
+
 }  // namespace
 
 const std::vector<TestCase>& probe_tests() {
@@ -415,6 +502,7 @@ const std::vector<TestCase>& probe_tests() {
       {"reset_tx_traffic_first_access", reset_tx_traffic, true, 400000, Build::kLayout},
       {"mode_switch_both_sides_status", switch_both_sides_status, true, 200000, Build::kLayout},
       {"layout_no_profile_rules", layout_no_profile_rules, true, 60000, Build::kLayout},
+      {"mode_tx_stop_with_switch", tx_stop_with_switch, true, 400000, Build::kLayout},
   };
   return tests;
 }

@@ -65,10 +65,11 @@ long marks_from(const Bench& b, long line_bit) {
 }
 
 // Stop and restart the transmit side at chosen points while the source is slow
-void tx_stops(Bench& b, const czf::Profile& profile, int stops) {
+void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) {
   b.reset_and_wait_ready();
   czf::Rng& rng = b.rng;
   czf::FramerSettings framer = stop_framer(b.data_rng, profile.k());
+  if (aw_len) framer.aw_len = aw_len;
   std::printf("  Z %d, mb %d, nb %d, n %d, AW_LEN %d\n", profile.z, profile.mb, profile.nb, profile.n(),
               framer.aw_len);
   b.write_framer(framer);
@@ -184,8 +185,8 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops) {
   b.txp.on = false;
   b.run(100);
 
-  int superframes = check_stopped_runs(b, profile, framer, starts, "stops");
-  std::printf("  %d superframes in %zu runs match the model, %d stops at once on a dry source (%d required), worst stop "
+  size_t superframes = check_stopped_runs(b, {&profile}, framer, starts, "stops").size();
+  std::printf("  %zu superframes in %zu runs match the model, %d stops at once on a dry source (%d required), worst stop "
               "%.0f%% of its bound\n",
               superframes, starts.size(), at_once, required, 100.0 * worst);
 }
@@ -195,8 +196,10 @@ void tx_stops_short(Bench& b, const Options&) {
   tx_stops(b, profile, 24);
 }
 
+// AW_LEN 80 leaves less payload after two whole superframes than the first line beat of the
+// third needs, so some of the stops on a dry source must come at once
 void tx_stops_n306(Bench& b, const Options&) {
-  tx_stops(b, read_profile_file(b, "dv/tests/cases/profile_z17_n306.txt"), 24);
+  tx_stops(b, read_profile_file(b, "dv/tests/cases/profile_z17_n306.txt"), 24, 80);
 }
 
 void tx_stops_z64(Bench& b, const Options&) {
@@ -208,15 +211,15 @@ void tx_stops_z64(Bench& b, const Options&) {
 
 // Check each run of the line: whole superframes from the line bit of its enable, zeros to the
 // end of the last beat, every superframe equal to the model on the payload in order. A run
-// drops the rest of its last partly used payload beat.
-int check_stopped_runs(Bench& b, const czf::Profile& profile, const czf::FramerSettings& framer,
-               const std::vector<long>& starts, const std::string& label) {
+// drops the rest of its last partly used payload beat. Each superframe takes the candidate
+// profile whose length reaches the next mark, or for the last one of a run the end of the run.
+std::vector<StoppedSuperframe> check_stopped_runs(Bench& b, const std::vector<const czf::Profile*>& candidates,
+                                                  const czf::FramerSettings& framer, const std::vector<long>& starts,
+                                                  const std::string& label) {
   const Bits& line = b.txc.line;
   const Bits& payload = b.txp.taken;
-  const long sf_bits = 8L * profile.n();
-  const long payload_bits = 8L * profile.k() - framer.aw_len;
+  std::vector<StoppedSuperframe> found;
   long payload_at = 0;
-  int total = 0;
   for (size_t r = 0; r < starts.size(); ++r) {
     const long begin = starts[r];
     const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
@@ -224,52 +227,64 @@ int check_stopped_runs(Bench& b, const czf::Profile& profile, const czf::FramerS
     std::vector<long> marks;
     for (long mark : b.txc.marks)
       if (mark >= begin && mark < end) marks.push_back(mark);
-    const long count = static_cast<long>(marks.size());
-    for (long s = 0; s < count; ++s)
-      b.check(marks[s] == begin + s * sf_bits, run + ": superframe " + std::to_string(s) + " marked at line bit " +
-                                                   std::to_string(marks[s]) + ", expected " +
-                                                   std::to_string(begin + s * sf_bits));
-    b.check(end - begin == round_up(count * sf_bits),
-            run + ": " + std::to_string((end - begin) / kLine) + " line beats for " + std::to_string(count) +
-                " whole superframes of " + std::to_string(sf_bits) + " bits");
-
-    // Superframes against the model, and the codewords' checks
-    for (long s = 0; s < count && begin + (s + 1) * sf_bits <= end; ++s) {
-      long at = begin + s * sf_bits;
-      if (payload_at + payload_bits > static_cast<long>(payload.size())) {
-        b.check(false, run + ": superframe " + std::to_string(s) + " needs payload that was never taken");
-        return total;
+    if (!marks.empty())
+      b.check(marks.front() == begin, run + ": first superframe at line bit " + std::to_string(marks.front()) +
+                                          ", expected " + std::to_string(begin));
+    long at = begin;
+    for (size_t s = 0; s < marks.size(); ++s) {
+      std::string where = run + ": superframe " + std::to_string(s) + " at line bit " + std::to_string(marks[s]);
+      if (marks[s] != at) {
+        b.check(false, where + " does not follow the one before, expected line bit " + std::to_string(at));
+        return found;
       }
-      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + payload_bits);
-      Bits want = czf::tx_superframe(profile, framer, chunk);
-      long wrong = 0;
-      long first_wrong = -1;
-      for (long bit = 0; bit < sf_bits; ++bit)
-        if (want[bit] != line[at + bit]) {
-          if (first_wrong < 0) first_wrong = bit;
-          ++wrong;
+
+      // Profiles whose length fits, the one the model matches best
+      bool last = s + 1 == marks.size();
+      int which = -1;
+      long best = -1;
+      for (size_t p = 0; p < candidates.size(); ++p) {
+        const czf::Profile& profile = *candidates[p];
+        long sf_bits = 8L * profile.n();
+        long payload_bits = 8L * profile.k() - framer.aw_len;
+        bool fits = last ? round_up(at + sf_bits - begin) + begin == end : at + sf_bits == marks[s + 1];
+        if (!fits || payload_at + payload_bits > static_cast<long>(payload.size())) continue;
+        Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + payload_bits);
+        Bits want = czf::tx_superframe(profile, framer, chunk);
+        long wrong = 0;
+        for (long bit = 0; bit < sf_bits; ++bit) wrong += want[bit] != line[at + bit];
+        if (best < 0 || wrong < best) {
+          best = wrong;
+          which = static_cast<int>(p);
         }
-      b.check(wrong == 0, run + ": superframe " + std::to_string(s) + " has " + std::to_string(wrong) +
-                              " wrong line bits, first at bit " + std::to_string(first_wrong));
+      }
+      if (which < 0) {
+        b.check(false, where + " fits no profile with the payload taken, or the run does not end with it");
+        return found;
+      }
+      const czf::Profile& profile = *candidates[which];
+      b.check(best == 0, where + " has " + std::to_string(best) + " wrong line bits");
+
+      // Every codeword on the line satisfies its checks
       for (int c = 0; c < 8; ++c) {
         Bits codeword(line.begin() + at + static_cast<long>(c) * profile.n(),
                       line.begin() + at + static_cast<long>(c + 1) * profile.n());
-        b.check(czf::syndrome_ok(profile, codeword),
-                run + ": superframe " + std::to_string(s) + " codeword " + std::to_string(c) + " has a nonzero syndrome");
+        b.check(czf::syndrome_ok(profile, codeword), where + " codeword " + std::to_string(c) + " has a nonzero syndrome");
       }
-      payload_at += payload_bits;
-      ++total;
+      found.push_back({static_cast<int>(r), which, at});
+      at += 8L * profile.n();
+      payload_at += 8L * profile.k() - framer.aw_len;
     }
+    if (marks.empty()) b.check(end == begin, run + ": line beats without a superframe");
 
     // Zeros after the last superframe of the run
-    for (long bit = begin + count * sf_bits; bit < end; ++bit)
+    for (long bit = at; bit < end; ++bit)
       if (line[bit]) {
         b.check(false, run + ": nonzero line bit " + std::to_string(bit) + " after the last superframe");
         break;
       }
     payload_at = round_up(payload_at);
   }
-  return total;
+  return found;
 }
 
 // Read a profile written as key lines and one row line of column:shift pairs per base row
