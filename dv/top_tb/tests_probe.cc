@@ -76,13 +76,13 @@ void reset_tx_traffic(Bench& b, const Options&) {
 
   for (int round = 0; round < kResetStates; ++round) {
     const ResetState state = static_cast<ResetState>(round);
-    // A dry source cuts the long profile's superframes well inside their payload
+    // Cut the long profile's superframes well inside their payload when the source runs dry
     const bool dry = state == kStopPending || state == kSwitchPending;
     const czf::Profile& profile = profiles[dry ? 1 : 0];
     const czf::Profile& other = profiles[dry ? 0 : 1];
     std::string label = "round " + std::to_string(round);
 
-    // Settings away from their reset values, both profiles loaded, traffic on
+    // Move the settings away from their reset values, load both profiles and start traffic
     czf::FramerSettings framer = random_settings(b.data_rng, std::min(profile.k(), other.k()));
     b.write_framer(framer);
     b.write(kRegIrqEnable, kIrqAll);
@@ -123,7 +123,7 @@ void reset_tx_traffic(Bench& b, const Options&) {
     std::printf("  %s: reset for %d cycles, %s, %zu line beats out\n", label.c_str(), low_cycles[round],
                 kStateNames[state], b.txc.line.size() / kLine);
 
-    // Reset, payload offered from the first cycle after it, and an access started in that cycle
+    // Reset with payload offered from the first cycle after it, and start an access in that cycle
     b.set_reset(true);
     b.run(low_cycles[round]);
     b.clear_records();
@@ -143,13 +143,13 @@ void reset_tx_traffic(Bench& b, const Options&) {
     std::printf("  %s: first access (%s) completed %ld cycles after the reset ended\n", label.c_str(),
                 write_first ? "IRQ_ENABLE write" : "STATUS read", took);
 
-    // Nothing taken or sent with the side disabled, and every register at its reset value
+    // Check that nothing is taken or sent with the side disabled, and every reset value
     b.run(200);
     b.check(b.txp.taken.empty(), label + ": payload taken after reset with the transmit side disabled");
     b.check(b.txc.line.empty(), label + ": line beats after reset");
     check_reset_values(b, write_first ? kIrqTxSwitchDone : 0, label + " after reset");
 
-    // A clean run from line bit 0 with the payload taken after the enable
+    // Run from line bit 0 with the payload taken after the enable
     b.write(kRegIrqStatus, kIrqAll);
     b.write_framer(framer);
     load(b, 1, profile);
@@ -223,7 +223,7 @@ void trace_switches(Bench& b, int tx_to, int rx_to, long limit, const std::strin
       if (side.cause) side.trace.cause_seen = true;
     }
 
-    // Order of the flag and the cause, one side against the next read
+    // Check the order of each flag and its cause against the next read
     uint32_t later = b.read(kRegStatus);
     b.check(!((causes & kIrqTxSwitchDone) && (later & kStTxSwitchPending)),
             label + ": TX_SWITCH_DONE set while the switch is still pending");
@@ -261,7 +261,7 @@ void switch_both_sides_status(Bench& b, const Options&) {
   uint32_t status = b.read(kRegStatus);
   b.check(status == kLayoutStatusAfterReset, "STATUS before the first switches " + hex(status));
 
-  // First profile on both sides, both stopped
+  // Switch both stopped sides to their first profile
   select_both(b, 2, 2);
   trace_switches(b, 2, 2, 20000, "first switches");
   b.check(b.top()->irq == 1, "irq low with both switch causes set");
@@ -270,7 +270,7 @@ void switch_both_sides_status(Bench& b, const Options&) {
   b.write(kRegIrqStatus, kIrqRxSwitchDone);
   b.check(b.read(kRegIrqStatus) == 0 && b.top()->irq == 0, "irq after clearing both causes");
 
-  // Transmit side mid-superframe on a dry source, so its switch waits while the receive switch ends
+  // Hold the transmit side mid-superframe on a dry source, so its switch waits while the receive switch ends
   b.clear_records();
   const long offered_base = b.txp.offered;
   b.txp.limit = offered_base + 2;
@@ -288,7 +288,7 @@ void switch_both_sides_status(Bench& b, const Options&) {
           "causes with only the receive switch done: IRQ_STATUS " + hex(b.read(kRegIrqStatus)));
   b.check(b.read(kRegTxSelect) == 3 && b.read(kRegRxSelect) == 3, "TX_SELECT or RX_SELECT after the selects");
 
-  // Refusals while the transmit switch is pending
+  // Try the refused accesses while the transmit switch is pending
   b.write_refused(kRegTxSelect, 2);
   b.check(b.read(kRegSelectStatus) == 3, "SELECT_STATUS after a select on a pending side");
   b.write_refused(profile_reg(3, kProfZ), 32);
@@ -296,7 +296,7 @@ void switch_both_sides_status(Bench& b, const Options&) {
   b.write_refused(profile_reg(3, kProfCommit), 1);
   b.check((b.read(kRegStatus) & kStTxSwitchPending) != 0, "transmit switch ended on a dry source");
 
-  // Payload again: the switch lands at the boundary and the line stays whole
+  // Let the payload in again, so the switch lands at the boundary and the line stays whole
   b.write(kRegIrqStatus, kIrqRxSwitchDone);
   b.txp.limit = -1;
   b.txp.gap = 0.5;
@@ -324,7 +324,7 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   b.check(b.read(kRegStatus) == kLayoutStatusAfterReset, "STATUS after reset");
   b.check(b.read(kRegIrqStatus) == 0, "interrupt cause set after reset");
 
-  // Profile 0 holds the default code, marked BAD_Z
+  // Read back the default code in profile 0, marked BAD_Z
   const czf::Profile code = czf::default_profile();
   int wrong = 0;
   auto field = [&](uint16_t offset, uint32_t want, const std::string& name) {
@@ -356,11 +356,11 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   field(kProfStatus, czf::kBadZ, "P_STATUS");
   std::printf("  profile 0 read back: header, weights and %d entries, %d differ\n", entries, wrong);
 
-  // No enable without a profile
+  // Try each enable without a profile
   for (uint32_t ctrl = 1; ctrl <= 3; ++ctrl) b.write_refused(kRegCtrl, ctrl);
   b.check(b.read(kRegCtrl) == 0, "CTRL changed by a refused write");
 
-  // Profile 0 takes a short profile like any other slot, and slot 1 a longer one
+  // Load a short profile into profile 0 like any other slot, and a longer one into slot 1
   const czf::Profile small = make_profile(17, 4, 8, 2, b.data_rng);
   const czf::Profile large = make_profile(32, 4, 12, 2, b.data_rng);
   load(b, 0, small);
@@ -368,7 +368,7 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   b.check((b.read(kRegIrqStatus) & kIrqValidationDone) != 0, "VALIDATION_DONE not set");
   b.write(kRegIrqStatus, kIrqAll);
 
-  // With no side in use, AW_LEN is checked against no profile
+  // Write AW_LEN 100 with no side in use, which no profile limits
   b.write(kRegFramerCfg, framer_cfg(100));
   b.write(kRegFramerCfg, framer_cfg(64));
 
@@ -389,7 +389,7 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   b.write(kRegCtrl, 0);
   b.wait_status(kStTxIdle, kStTxIdle, 5000, "TX_IDLE with no payload offered");
 
-  // FRAMER_CFG checks the transmit profile only, although RX_ACTIVE reads 0 (k 68)
+  // Check AW_LEN against the transmit profile only, although RX_ACTIVE reads 0 (k 68)
   ApbResult longer = b.apb(true, kRegFramerCfg, framer_cfg(100));
   b.check(!longer.error, "AW_LEN 100 refused with k 256 on the transmit side and no receive profile");
   b.write_refused(kRegRxSelect, 0);
@@ -397,7 +397,7 @@ void layout_no_profile_rules(Bench& b, const Options&) {
   b.write_refused(kRegRxSelect, 2);
   b.check(b.read(kRegSelectStatus) == 1, "SELECT_STATUS after a receive select of an uncommitted profile");
 
-  // Once the receive side has profile 0, AW_LEN 100 is refused
+  // Give the receive side profile 0, after which AW_LEN 100 is refused
   b.write(kRegFramerCfg, framer_cfg(64));
   b.select(false, 0);
   status = b.read(kRegStatus);
@@ -446,7 +446,7 @@ void tx_stop_with_switch(Bench& b, const Options&) {
     }
     b.run(100 + static_cast<long>(below(rng, 1400)));
 
-    // Both requests close together, in either order
+    // Make both requests close together, in either order
     const int next = (current + 1 + static_cast<int>(below(rng, 2))) % 3;
     const bool stop_first = below(rng, 2) == 0;
     const long gap = static_cast<long>(below(rng, 8));
@@ -465,7 +465,7 @@ void tx_stop_with_switch(Bench& b, const Options&) {
                 stop_first ? "select" : "stop", gap, current + 1, next + 1);
     current = next;
 
-    // Now and then select again on the stopped side and enable at once
+    // Select again on the stopped side now and then, and enable at once
     restart_pending = below(rng, 2) == 0;
     if (restart_pending) {
       current = (current + 1 + static_cast<int>(below(rng, 2))) % 3;
@@ -476,7 +476,7 @@ void tx_stop_with_switch(Bench& b, const Options&) {
   b.txp.on = false;
   b.run(100);
 
-  // Each run starts with its own profile and changes at most once, to the profile switched to
+  // Check that each run starts with its own profile and changes at most once, to the profile switched to
   const std::vector<const czf::Profile*> candidates = {&profiles[0], &profiles[1], &profiles[2]};
   std::vector<StoppedSuperframe> found = check_stopped_runs(b, candidates, framer, starts, "stop with switch");
   for (size_t i = 0; i < found.size(); ++i) {

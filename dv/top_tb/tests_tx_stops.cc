@@ -96,7 +96,7 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
     const long begin = static_cast<long>(b.txc.line.size());
     starts.push_back(begin);
 
-    // A dry source gets exactly the payload of whole superframes, counted before the enable
+    // Give a dry source exactly the payload of whole superframes, counted before the enable
     long whole = static_cast<long>(below(rng, 3));
     long dry_beats = 0;
     bool strict = false;
@@ -154,7 +154,7 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
     long bound = stop_bound(pay_beats, line_beats, stalled);
     long start = b.cycle;
     if (point == kDrySource) {
-      // The stop is at once when no bit of the next superframe was formed, otherwise it needs payload
+      // Let the payload in again when the stop waits for it
       long line_bound = stop_bound(0, line_beats, stalled);
       if (idle_within(b, line_bound)) {
         ++at_once;
@@ -176,7 +176,7 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
                 (std::string(kPointNames[point]) + ", " + where).c_str(), stalled ? "stalled" : "ready", took, bound,
                 count);
 
-    // Nothing more on the line while the side is stopped
+    // Check that nothing leaves on the line while the side is stopped
     long line_bits = static_cast<long>(b.txc.line.size());
     b.run(static_cast<long>(below(rng, 300)));
     b.check(static_cast<long>(b.txc.line.size()) == line_bits, "line beat after TX_IDLE rose");
@@ -238,7 +238,7 @@ std::vector<StoppedSuperframe> check_stopped_runs(Bench& b, const std::vector<co
         return found;
       }
 
-      // Profiles whose length fits, the one the model matches best
+      // Pick the fitting profile that the model matches best
       bool last = s + 1 == marks.size();
       int which = -1;
       long best = -1;
@@ -264,7 +264,7 @@ std::vector<StoppedSuperframe> check_stopped_runs(Bench& b, const std::vector<co
       const czf::Profile& profile = *candidates[which];
       b.check(best == 0, where + " has " + std::to_string(best) + " wrong line bits");
 
-      // Every codeword on the line satisfies its checks
+      // Check every codeword's syndrome
       for (int c = 0; c < 8; ++c) {
         Bits codeword(line.begin() + at + static_cast<long>(c) * profile.n(),
                       line.begin() + at + static_cast<long>(c + 1) * profile.n());
@@ -276,7 +276,7 @@ std::vector<StoppedSuperframe> check_stopped_runs(Bench& b, const std::vector<co
     }
     if (marks.empty()) b.check(end == begin, run + ": line beats without a superframe");
 
-    // Zeros after the last superframe of the run
+    // Check the zeros after the last superframe of the run
     for (long bit = at; bit < end; ++bit)
       if (line[bit]) {
         b.check(false, run + ": nonzero line bit " + std::to_string(bit) + " after the last superframe");
