@@ -495,6 +495,161 @@ void tx_stop_with_switch(Bench& b, const Options&) {
               starts.size(), pending_restarts);
 }
 
+// Profile write and select swept over the cycles around the end of a validation. An access in
+// the cycle it ends may see either side, so each sweep must change from refused to accepted once,
+// and an accepted write must leave the profile uncommitted.
+
+int wait_validation(Bench& b, int slot) {
+  long end = b.cycle + 2000;
+  while (true) {
+    int code = static_cast<int>(b.read(profile_reg(slot, kProfStatus)) & 15);
+    if (code != czf::kBusy) return code;
+    b.require(b.cycle < end, "validation of profile " + std::to_string(slot) + " never finished");
+  }
+}
+
+// First offset of a sweep at which the access was accepted, or -1 when the sweep is not one change
+long single_change(Bench& b, const std::vector<bool>& accepted, const std::string& what) {
+  long change = -1;
+  for (size_t d = 0; d < accepted.size(); ++d) {
+    if (accepted[d] && change < 0) change = static_cast<long>(d);
+    if (!accepted[d] && change >= 0) {
+      b.check(false, what + " refused at offset " + std::to_string(d) + " after it was accepted at offset " +
+                         std::to_string(change));
+      return -1;
+    }
+  }
+  b.check(change > 0, what + ": the sweep does not go from refused to accepted (first accepted at offset " +
+                          std::to_string(change) + ")");
+  return change;
+}
+
+void validation_end_race(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  const czf::Profile spare = make_profile(24, 4, 12, 2, b.data_rng);
+  czf::Profile profile = make_profile(32, 6, 18, 2, b.data_rng);
+  load(b, 2, spare);
+  load(b, 1, profile);
+
+  // Measure the validation time from the commit
+  b.write(profile_reg(1, kProfCommit), 1);
+  long committed = b.cycle;
+  b.require(wait_validation(b, 1) == czf::kValid, "profile 1 not valid");
+  const long window = b.cycle - committed + 4;
+  std::printf("  validation seen done %ld cycles after the commit, sweeping offsets 0 to %ld\n", window - 4, window);
+
+  // Write P_DECODE at each offset after a commit
+  std::vector<bool> written;
+  uint32_t decode = static_cast<uint32_t>(profile.iter_limit | (profile.offset << 8));
+  for (long d = 0; d <= window; ++d) {
+    b.write(profile_reg(1, kProfCommit), 1);
+    b.run(d);
+    uint32_t next = decode ^ (1u << 8);
+    ApbResult write = b.apb(true, profile_reg(1, kProfDecode), next);
+    int code = wait_validation(b, 1);
+    uint32_t seen = b.read(profile_reg(1, kProfDecode));
+    std::string at = "write at offset " + std::to_string(d);
+    if (write.error) {
+      b.check(code == czf::kValid && seen == decode, at + " refused, then P_STATUS " + std::to_string(code) +
+                                                         " and P_DECODE " + hex(seen));
+    } else {
+      b.check(code == czf::kUncommitted && seen == next, at + " accepted, then P_STATUS " + std::to_string(code) +
+                                                             " and P_DECODE " + hex(seen));
+      decode = next;
+      b.require(b.commit_profile(1) == czf::kValid, "profile 1 not valid after a recommit");
+    }
+    written.push_back(!write.error);
+  }
+  long write_change = single_change(b, written, "P_DECODE write");
+
+  // Select the profile on the stopped transmit side at each offset after a commit
+  std::vector<bool> selected;
+  for (long d = 0; d <= window; ++d) {
+    b.write(profile_reg(1, kProfCommit), 1);
+    b.run(d);
+    ApbResult select = b.apb(true, kRegTxSelect, 1);
+    uint32_t result = b.read(kRegSelectStatus);
+    std::string at = "select at offset " + std::to_string(d);
+    if (select.error) {
+      b.check(result == 1, at + " refused with SELECT_STATUS " + std::to_string(result));
+      b.check(wait_validation(b, 1) == czf::kValid, at + ": profile 1 not valid after the validation");
+    } else {
+      b.check(result == 0, at + " accepted with SELECT_STATUS " + std::to_string(result));
+      b.wait_status(kStTxSwitchPending, 0, 5000, "transmit switch to profile 1");
+      b.check(tx_active_of(b.read(kRegStatus)) == 1, at + ": TX_ACTIVE is not 1 after the switch");
+      b.check(wait_validation(b, 1) == czf::kValid, at + ": profile 1 not valid when selected");
+      b.select(true, 2);
+    }
+    selected.push_back(!select.error);
+  }
+  long select_change = single_change(b, selected, "TX_SELECT");
+
+  // Commit again at each offset after a commit, which starts a new validation once accepted
+  std::vector<bool> committed_again;
+  for (long d = 0; d <= window; ++d) {
+    b.write(profile_reg(1, kProfCommit), 1);
+    b.run(d);
+    ApbResult again = b.apb(true, profile_reg(1, kProfCommit), 1);
+    int code = static_cast<int>(b.read(profile_reg(1, kProfStatus)) & 15);
+    if (!again.error)
+      b.check(code == czf::kBusy, "commit at offset " + std::to_string(d) + " accepted, then P_STATUS " +
+                                      std::to_string(code));
+    b.check(wait_validation(b, 1) == czf::kValid, "profile 1 not valid after the commit at offset " + std::to_string(d));
+    committed_again.push_back(!again.error);
+  }
+  long commit_change = single_change(b, committed_again, "P_COMMIT");
+  std::printf("  accepted from offset %ld (write), %ld (select) and %ld (commit)\n", write_change, select_change,
+              commit_change);
+  long earliest = std::min({write_change, select_change, commit_change});
+  long latest = std::max({write_change, select_change, commit_change});
+  b.check(earliest < 0 || latest - earliest <= 1,
+          "the accesses see the end of validation up to " + std::to_string(latest - earliest) + " cycles apart");
+}
+
+// Validation of the largest profile the layout build takes, with APB busy on every profile window
+
+void validation_time_busy_bus(Bench& b, const Options&) {
+  b.reset_and_wait_ready();
+  const czf::Profile largest = make_profile(kZMax, 16, 64, 8, b.data_rng);
+  const czf::Profile other = make_profile(24, 4, 12, 2, b.data_rng);
+  int entries = 0;
+  for (int row = 0; row < largest.mb; ++row) entries += largest.weight[row];
+  b.require(czf::validate(largest) == czf::kValid, "largest profile invalid in the model");
+  load(b, 2, other);
+  b.write_profile(1, largest);
+
+  // Commit, then keep the bus busy until P_STATUS leaves BUSY
+  b.write(profile_reg(1, kProfCommit), 1);
+  const long committed = b.cycle;
+  long done = -1;
+  int refused_reads = 0;
+  for (int step = 0; done < 0; ++step) {
+    b.require(b.cycle - committed < 3000, "validation never finished");
+    ApbResult status = b.apb(false, profile_reg(1, kProfStatus), 0);
+    if ((status.data & 15) != czf::kBusy) {
+      done = b.cycle;
+      b.check(status.data == czf::kValid, "largest profile ends with status " + std::to_string(status.data));
+      break;
+    }
+    int row = step % largest.mb;
+    ApbResult entry = b.apb(false, entry_reg(1, row, step % std::max(largest.weight[row], 1)), 0);
+    b.check(entry.error && entry.data == 0 && entry.waits == 0, "P_ENTRY read of the profile in validation: pslverr " +
+                                                                    std::to_string(entry.error) + ", data " +
+                                                                    hex(entry.data) + ", " +
+                                                                    std::to_string(entry.waits) + " wait states");
+    refused_reads += entry.error ? 1 : 0;
+    ApbResult header = b.apb(false, profile_reg(1, kProfDim), 0);
+    b.check(!header.error && header.data == static_cast<uint32_t>(largest.mb | (largest.nb << 8)),
+            "P_DIM read during validation");
+    ApbResult near = b.apb(false, entry_reg(2, 0, 0), 0);
+    b.check(!near.error && near.waits == 1, "P_ENTRY read of another profile during validation");
+    b.write(entry_reg(3, step % 16, step % 32), static_cast<uint32_t>(step & 63));
+  }
+  std::printf("  %d entries validated, P_STATUS left BUSY by %ld cycles after the commit, %d refused entry reads\n",
+              entries, done - committed, refused_reads);
+  b.check(done - committed <= 602, "validation took more than 600 cycles");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& probe_tests() {
@@ -503,6 +658,8 @@ const std::vector<TestCase>& probe_tests() {
       {"mode_switch_both_sides_status", switch_both_sides_status, true, 200000, Build::kLayout},
       {"layout_no_profile_rules", layout_no_profile_rules, true, 60000, Build::kLayout},
       {"mode_tx_stop_with_switch", tx_stop_with_switch, true, 400000, Build::kLayout},
+      {"reg_validation_end_race", validation_end_race, true, 200000, Build::kLayout},
+      {"reg_validation_time_busy_bus", validation_time_busy_bus, true, 60000, Build::kLayout},
   };
   return tests;
 }
