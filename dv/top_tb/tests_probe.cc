@@ -112,7 +112,7 @@ void reset_tx_traffic(Bench& b, const Options&) {
       b.run(200);
       uint32_t status = b.read(kRegStatus);
       uint32_t mask = state == kStopPending ? kStTxIdle : kStTxSwitchPending;
-      uint32_t want = state == kStopPending ? 0 : kStTxSwitchPending;
+      uint32_t want = state == kStopPending ? 0u : static_cast<uint32_t>(kStTxSwitchPending);
       b.check((status & mask) == want, label + ": not " + kStateNames[state] + " before the reset: STATUS " + hex(status));
     } else if (state == kValidating) {
       b.write_profile(3, profile);
@@ -133,7 +133,7 @@ void reset_tx_traffic(Bench& b, const Options&) {
     b.set_reset(false);
     long released = b.cycle;
     const bool write_first = round % 2 == 1;
-    b.apb_start(write_first, write_first ? kRegIrqEnable : kRegStatus, write_first ? kIrqTxSwitchDone : 0);
+    b.apb_start(write_first, write_first ? kRegIrqEnable : kRegStatus, write_first ? static_cast<uint32_t>(kIrqTxSwitchDone) : 0u);
     ApbResult first = b.apb_finish(2000);
     long took = b.cycle - released;
     b.check(took <= 702, label + ": first access took " + std::to_string(took) + " cycles (limit 700)");
@@ -147,7 +147,7 @@ void reset_tx_traffic(Bench& b, const Options&) {
     b.run(200);
     b.check(b.txp.taken.empty(), label + ": payload taken after reset with the transmit side disabled");
     b.check(b.txc.line.empty(), label + ": line beats after reset");
-    check_reset_values(b, write_first ? kIrqTxSwitchDone : 0, label + " after reset");
+    check_reset_values(b, write_first ? static_cast<uint32_t>(kIrqTxSwitchDone) : 0u, label + " after reset");
 
     // Run from line bit 0 with the payload taken after the enable
     b.write(kRegIrqStatus, kIrqAll);
