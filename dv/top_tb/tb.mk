@@ -4,7 +4,7 @@ TOP_TB_DIR := dv/top_tb
 TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_regs.cc $(TOP_TB_DIR)/tests_traffic.cc $(TOP_TB_DIR)/tests_modes.cc \
   $(TOP_TB_DIR)/tests_cover.cc \
   $(TOP_TB_DIR)/tests_corner.cc $(TOP_TB_DIR)/tests_long.cc \
-  $(TOP_TB_DIR)/tests_stress.cc
+  $(TOP_TB_DIR)/tests_stress.cc $(TOP_TB_DIR)/tests_tx_stops.cc $(TOP_TB_DIR)/tests_probe.cc
 TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 
@@ -64,9 +64,10 @@ test-top-layout: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS)
 
 # Long runs outside CI. The alignment offsets fit the layout build, and the default-code runs need the full size.
+# A pattern ending in '*' picks every case whose name starts with the text before it.
 test-top-long: $(TOP_TB_LAYOUT_BIN) $(TOP_TB_BIN)
-	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only=long_
-	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only=long_
+	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long --only='long_*'
+	$(TOP_TB_BIN) $(TOP_TB_ARGS) --long --only='long_*'
 
 test-top-layout-long: $(TOP_TB_LAYOUT_BIN)
 	$(TOP_TB_LAYOUT_BIN) $(TOP_TB_ARGS) --long
