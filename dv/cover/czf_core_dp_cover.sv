@@ -6,8 +6,7 @@ module czf_core_dp_cover
     parameter czf_cfg_t CFG = CZF_CFG,
     localparam int unsigned LANES = CFG.LANES,
     localparam int unsigned COLUMN_WORDS = CFG.NB_MAX / LANES,
-    localparam int unsigned SLOTS = (CFG.ROW_WEIGHT_MAX < COLUMN_WORDS) ? CFG.ROW_WEIGHT_MAX : COLUMN_WORDS,
-    localparam int unsigned QUEUE_DEPTH = SLOTS + 1,
+    localparam int unsigned QUEUE_DEPTH = COLUMN_WORDS,
     localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH),
     localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1)
 ) (
@@ -22,23 +21,18 @@ module czf_core_dp_cover
 );
 
   logic [LANES-1:0] full_lane;
-  logic [LANES-1:0] share_lane;
   logic [LANES-1:0] bypass_lane;
 
   // Flag full queues and reads of the entry being written
   always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       full_lane[lane]   = (32'(count[lane]) == QUEUE_DEPTH);
-      share_lane[lane]  = (32'(count[lane]) == SLOTS);
       bypass_lane[lane] = !flush && push[lane] && (rd_addr[lane] == wr_ptr[lane]);
     end
   end
 
   qbuf_full :
   cover property (@(posedge clk) disable iff (!rst_n) full_lane != '0);
-
-  qbuf_lane_share :
-  cover property (@(posedge clk) disable iff (!rst_n) share_lane != '0);
 
   qbuf_bypass :
   cover property (@(posedge clk) disable iff (!rst_n) bypass_lane != '0);

@@ -71,7 +71,9 @@ module czf_core_dp
   localparam int unsigned INDEX_W = LANE_W + SLOT_W;
   localparam logic signed [Q_W:0] SUM_MAX = (Q_W + 1)'(APP_MAX);
   localparam logic signed [Q_W:0] SUM_MIN = -(Q_W + 1)'(APP_MAX);
-  localparam int unsigned QUEUE_DEPTH = SLOTS + 1;
+  // Size the Q buffer at one entry per column word. A lane never holds more, because the
+  // scoreboard refuses a read of a word whose write is still in flight.
+  localparam int unsigned QUEUE_DEPTH = COLUMN_WORDS;
   localparam int unsigned QUEUE_PTR_W = $clog2(QUEUE_DEPTH);
   localparam int unsigned QUEUE_COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
