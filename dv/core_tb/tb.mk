@@ -12,7 +12,7 @@ CORE_TB_VERILATOR_FLAGS = --cc --exe --build -j $(JOBS) --top-module $(CORE_TB_T
 	-MAKEFLAGS "$(OPT_TB)"
 
 # Simulation twins of the formal properties
-CORE_TB_PROPS := dv/formal/czf_core_ctrl_props.sv
+CORE_TB_PROPS := dv/formal/czf_core_ctrl_props.sv dv/formal/czf_core_dp_props.sv
 CORE_TB_RUN_FLAGS := +verilator+rand+reset+2 $(if $(filter 1,$(LONG)),--long)
 
 .PHONY: test-core

@@ -9,6 +9,7 @@ module czf_core_ctrl_formal
     parameter int unsigned MB_MAX = 4,
     parameter bit CHECK_READS = 1'b1,
     parameter bit CHECK_DRAIN = 1'b1,
+    parameter bit CHECK_QUEUE = 1'b1,
     localparam czf_cfg_t CFG = '{
         NUM_CORES: 1,
         Z_MAX: Z_MAX,
@@ -87,6 +88,12 @@ module czf_core_ctrl_formal
   logic unload_check;
   logic iteration_start;
 
+  typedef struct packed {
+    logic [LANES-1:0] enable;
+    logic [LANES-1:0][WORD_W-1:0] address;
+    logic [LANES-1:0][Z_MAX-1:0][CFG.LLR_W-1:0] llr;
+  } ibuf_wr_t;
+
   // Hold reset in the first cycle, then let it come at any time
   always_ff @(posedge clk) started <= 1'b1;
   assign rst_n = started && reset_request;
@@ -143,6 +150,43 @@ module czf_core_ctrl_formal
       .unload_busy(unload_busy),
       .res_valid(res_valid),
       .iteration_start(iteration_start)
+  );
+
+  // Run the real datapath for its Q buffer control. Its column words, shifts and sign changes
+  // stay unconnected, so the harness still picks the word that pass two writes back.
+  czf_core_dp #(
+      .CFG(CFG),
+      .ibuf_wr_t(ibuf_wr_t)
+  ) u_dp (
+      .clk(clk),
+      .rst_n(rst_n),
+      .z(z),
+      .offset('0),
+      .ibuf_wr_valid(1'b0),
+      .ibuf_wr('0),
+      .issue_valid(issue_valid),
+      .issue_word(issue_word),
+      .issue_from_app(issue_from_app),
+      .issue_rotation(issue_rotation),
+      .issue_shift(issue_shift),
+      .issue_slot(issue_slot),
+      .issue_edge(issue_edge),
+      .issue_first(issue_first),
+      .issue_last(issue_last),
+      .issue_message(issue_message),
+      .issue_position(issue_position),
+      .flush(flush),
+      .b2_clean(),
+      .c_pop(c_pop),
+      .c_write(c_write),
+      .c_word(),
+      .c_shift(),
+      .changed(),
+      .changed_word(),
+      .unload_rd_en(unload_rd_en),
+      .unload_word(unload_word),
+      .unload_hard(),
+      .unload_channel()
   );
 
   // Keep a valid profile, fixed after reset
@@ -350,11 +394,43 @@ module czf_core_ctrl_formal
     assert property (@(posedge clk) !rst_n || !unload_rd_en || in_flight == '0);
   end
 
+  if (CHECK_QUEUE) begin : g_queue
+    localparam int unsigned QUEUE_DEPTH = COLUMN_WORDS;
+    localparam int unsigned COUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      logic [ENTRY_COUNT_W+2:0] flying;
+      logic [COUNT_W-1:0] count;
+
+      always_comb begin
+        flying = '0;
+        for (int word = 0; word < COLUMN_WORDS; word++) flying += (ENTRY_COUNT_W + 3)'(in_flight[lane][word]);
+      end
+
+      assign count = u_dp.queue_count[lane];
+
+      // Hold one Q entry per column word with a write in flight, less the reads still in A and B1
+      assert property (@(posedge clk) !rst_n || (ENTRY_COUNT_W + 3)'(count)
+          + (ENTRY_COUNT_W + 3)'(u_dp.a_valid[lane]) + (ENTRY_COUNT_W + 3)'(u_dp.b1_valid[lane]) == flying);
+
+      // Never hold more entries than the buffer has, and pop only a held entry
+      assert property (@(posedge clk) !rst_n || 32'(count) <= QUEUE_DEPTH);
+      assert property (@(posedge clk) !rst_n || !c_pop[lane] || count != '0);
+
+      // Invariant, proved with the properties: the pointers are the count apart
+      assert property (@(posedge clk) !rst_n || 32'(u_dp.queue_wr_ptr[lane])
+          == (32'(u_dp.queue_rd_ptr[lane]) + 32'(count)) % QUEUE_DEPTH);
+    end
+  end
+
   // Reach the end of a full decode of two layers and two iterations, and a second codeword
   cover property (@(posedge clk) rst_n && 3'(u_ctrl.state) == 3'd1 && u_ctrl.drained
       && !u_ctrl.stop && mb == MB_W'(2) && iter_limit == ITER_W'(2));
   cover property (@(posedge clk) rst_n && u_ctrl.start && unload_last && mb == MB_W'(2)
       && iter_limit == ITER_W'(2));
+
+  // Fill a lane of the Q buffer
+  cover property (@(posedge clk) rst_n && 32'(u_dp.queue_count[0]) == COLUMN_WORDS);
 
   logic unused_outputs;
   assign unused_outputs = ^{status, issue_slot, issue_edge, issue_first, issue_last, issue_message,

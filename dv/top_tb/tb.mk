@@ -10,7 +10,8 @@ TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 
 # Simulation twins of the formal properties, bound into both top builds
 TOP_TB_PROPS := dv/formal/czf_dispatch_props.sv dv/formal/czf_output_props.sv \
-  dv/formal/czf_core_ctrl_props.sv dv/formal/czf_switch_props.sv dv/formal/czf_flow_props.sv
+  dv/formal/czf_core_ctrl_props.sv dv/formal/czf_core_dp_props.sv dv/formal/czf_switch_props.sv \
+  dv/formal/czf_flow_props.sv
 TOP_TB_ARGS := +verilator+rand+reset+2
 
 # Optimize the generated C++ less than Verilator's default to shorten the build.
