@@ -45,7 +45,7 @@ full-size configuration (``Z_MAX`` 256).
      - Stage B1
      - Stage I one iteration later
    * - Q buffer
-     - 8 lanes x 9 entries x (256 x (9-bit Q, old hard decision), address,
+     - 8 lanes x 8 entries x (256 x (9-bit Q, old hard decision), address,
        shift, entry slot), write-through
      - Stage B1
      - One entry ahead of stage C
@@ -67,10 +67,19 @@ full-size configuration (``Z_MAX`` 256).
      - Final check, one layer ahead
 
 The check index names an edge by lane and by its slot in the lane's part of the
-layer list, so every edge of a layer has its own index. The Q buffer holds the
-largest lane share of a layer (8) plus one entry. The next layer pushes its
-first entry one cycle before the current layer pops its first, and from then on
-at most one entry per lane is pushed for each one popped.
+layer list, so every edge of a layer has its own index.
+
+Each lane of the Q buffer has one entry per column block of the lane, eight at
+``NB_MAX`` 64. Every entry belongs to a read whose pass-two write is still in
+flight, and the scoreboard allows one such read per column block, so a lane
+never holds more. The next layer can push its first entry one cycle before the
+current layer pops its first, but only for a column block that the current layer
+has not claimed. A lane that the current layer fills with all eight blocks
+therefore takes no entry of the next layer before its first pop. The bound is
+proved for the core control and the Q buffer control together by the formal
+job ``czf_core_ctrl.scoreboard`` and checked in simulation by ``make test-core``
+and the top-level testbenches (see the Formal verification document, section
+Core scoreboard).
 
 Pipeline
 --------

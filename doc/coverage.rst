@@ -154,10 +154,10 @@ value in its range. Each point must be hit at least once.
      - ``czf_rx_framer``
      - The receive framer takes that state transition. The move from presync
        to hunt has one point for a hold and one for a missed word.
-   * - ``qbuf_full``, ``qbuf_lane_share``, ``qbuf_bypass``
+   * - ``qbuf_full``, ``qbuf_bypass``
      - ``czf_core_dp``
-     - A lane of the Q buffer holds all nine entries, holds eight (one for
-       each of its column blocks), or reads the entry pushed in the same cycle
+     - A lane of the Q buffer holds all eight entries (one for each of its
+       column blocks), or reads the entry pushed in the same cycle
    * - ``scoreboard_full``, ``scoreboard_bypass``
      - ``czf_core_ctrl``
      - Every remaining entry of a lane waits on a claimed column block, or a
@@ -190,15 +190,13 @@ The figures below come from ``make coverage``, which runs every suite of
      - at least 90%
      - 99.51% (1,009 of 1,014, 4 excluded)
    * - Named cover points hit
-     - all 184
-     - 183, ``qbuf_full`` is not hit
+     - every point
+     - 183 of 184 before the Q buffer change, see below
 
-``qbuf_full`` is not hit in any suite. Nine entries in one lane of the Q buffer
-need the next layer to push in that lane before the current layer pops, which
-needs a column block of the lane that the current layer has not claimed. At
-``NB_MAX`` 64 a lane has eight column blocks, so a lane share of eight leaves
-none, and the ninth entry appears to be unreachable in this configuration. This
-comes from reasoning about the issue rules and has not been proved. The point
-stays in the list as a known issue and is marked as such in
-``dv/cover/points.tsv``. ``qbuf_lane_share`` covers the fullest case that the
-issue rules allow.
+The named point figure comes from a run in which each lane of the Q buffer
+had nine entries and ``qbuf_full`` meant all nine, which no suite reached.
+The depth is now eight, the bound proved by the formal job
+``czf_core_ctrl.scoreboard`` (see the Decoder core document, section Stores),
+and the former point for eight entries, ``qbuf_lane_share``, is now
+``qbuf_full``. On the new RTL, ``make coverage-core`` hits ``qbuf_full`` 184
+times. The whole of ``make coverage`` has not been run on it.

@@ -40,8 +40,8 @@ k-induction job whose induction step fails reports ``UNKNOWN``, and its trace
 (``trace_induct.vcd``) can start from a state that is not reachable. To get a
 trace from reset, you run the same task in ``mode bmc`` with a larger depth.
 ``FORMAL_TIMEOUT`` sets the limit of one job in seconds (1,800 by default).
-With two jobs at a time the 17 jobs took 478 s on a shared 8-core machine
-(``make formal``), 406 s of it in ``czf_dispatch.blocks``. That job grows with
+With two jobs at a time the 17 jobs took 206 s on a shared 8-core machine
+(``make formal``), 150 s of it in ``czf_dispatch.blocks``. That job grows with
 the load of the machine. In a run beside several other heavy jobs it passed
 the limit of 600 s that was then the default and failed, and it passed in
 196 s when run alone. The default is 1,800 s because CI runs the proofs beside
@@ -67,7 +67,7 @@ the mutant pool. A job that reaches the limit still fails.
      - smtbmc, yices
      - Cover, depth 24
    * - ``czf_core_ctrl.scoreboard``
-     - Reads against writes in flight, bypass, drain
+     - Reads against writes in flight, bypass, drain, Q buffer occupancy
      - smtbmc, boolector
      - k-induction at depth 6, unbounded
    * - ``czf_core_ctrl.cover``
@@ -127,8 +127,9 @@ the mutant pool. A job that reaches the limit still fails.
 The cover jobs show that the constrained inputs still let each unit do its
 work, so the proofs are not vacuous. They reach a codeword committed to the
 second core, a third codeword and a commit in a run that starts inside a beat
-(dispatcher), a full decode of two layers and two iterations and the start of
-the next codeword (core control), the end of the packet of the third codeword
+(dispatcher), a full decode of two layers and two iterations, the start of
+the next codeword and a lane of the Q buffer holding all four entries (core
+control), the end of the packet of the third codeword
 (flow), three packets ended and a release from the second core while the first
 one waits (output), and a receive switch and a transmit switch alone (switch).
 
@@ -184,6 +185,14 @@ the shift of its read. Pass two may write the words of the set back in any
 order, so the proof does not rely on the order of the datapath queues. A flush
 empties the set, and a codeword start empties it and clears the written flags.
 
+The harness also contains the real datapath (``czf_core_dp``), driven by the
+issue, pop, write and flush outputs of the core control, to prove the
+occupancy of the Q buffer. Only its stage valids and its Q buffer pointers and
+counts remain in the proof. Its column words, shifts and sign changes are not
+fed back, so the word that pass two writes back is still the one the harness
+picks from the set. With the Q buffer the scoreboard job took 80 s in
+``make formal`` and 172 s in a run beside other heavy jobs.
+
 .. list-table::
    :header-rows: 1
 
@@ -201,6 +210,12 @@ empties the set, and a codeword start empties it and clears the written flags.
      - Pass two writes only while a read is in flight on that lane.
    * - Drain
      - A codeword starts and the unload reads only when no write is in flight.
+   * - Q buffer occupancy
+     - In every lane, the Q buffer entries plus the reads in stages A and B1
+       equal the column words in the set. A lane therefore never holds more
+       entries than its column words, which is the depth of its buffer. Pass
+       two pops only a held entry, and the write pointer leads the read pointer
+       by the count, modulo the depth.
 
 The harness keeps the profile fixed after reset (``Z`` from 2 to 16, ``mb``
 from 1 to 4, an iteration limit from 1 to 16), gives every layer a width equal
@@ -411,7 +426,8 @@ registers, the beat window and the two step plans of the dispatcher (each plan
 takes every block that fits from its position, and the next plan starts where
 the current one ends except after a reload from a new run position), the
 scoreboard, written flags, rotations, entry counts, layer tags and hold
-distance of the core control, and the side and broadcast states of the switch.
+distance of the core control, the Q buffer pointers of the datapath, and the
+side and broadcast states of the switch.
 These invariants name internal signals. A change to a unit's pipeline can make
 a job fail on an invariant rather than on a property, and you then have to
 restate the invariant for the new structure. The line of the failing assertion
@@ -437,8 +453,9 @@ Simulation
 The same rules are written as concurrent SVA in bind files, which check the
 real units instead of the constraints above. The top-level builds of
 ``make test`` (``make test-top-layout`` and ``make test-top``) include all of
-them, the core testbench (``make test-core``) includes the scoreboard file and
-the output testbench (``make test-out``) includes the output file.
+them, the core testbench (``make test-core``) includes the scoreboard and Q
+buffer files and the output testbench (``make test-out``) includes the output
+file.
 
 .. list-table::
    :header-rows: 1
@@ -453,6 +470,10 @@ the output testbench (``make test-out``) includes the output file.
      - ``czf_core_ctrl``
      - Reads, bypass and rotation, drain, and that every pass-two write goes
        to a word that was read, with the shift of its read
+   * - ``czf_core_dp_props.sv``
+     - ``czf_core_dp``
+     - Q buffer occupancy as in the proof, and at most one entry per column
+       word in every lane
    * - ``czf_output_props.sv``
      - ``czf_output``
      - Release order, reads, packet count and order, release and packet
@@ -484,7 +505,10 @@ What is not proved
 ------------------
 
 * The full-size configuration (six cores, ``Z_MAX`` 256), and the core control
-  at the layout or full-size configuration.
+  at the layout or full-size configuration. The Q buffer bound is proved with
+  four column words per lane, where it is four entries. The depth of eight at
+  ``NB_MAX`` 64 rests on the same argument, one entry per column word with a
+  write in flight, which the simulation file checks at those sizes.
 * That the LLRs written for the n-th commit are those of the n-th codeword on
   the input, in ``make formal``. The dispatcher jobs show that every commit
   covers its blocks once and in order and that commits carry consecutive
