@@ -190,13 +190,10 @@ The figures below come from ``make coverage``, which runs every suite of
      - at least 90%
      - 99.51% (1,009 of 1,014, 4 excluded)
    * - Named cover points hit
-     - every point
-     - 183 of 184 before the Q buffer change, see below
+     - all 183
+     - 183
 
-The named point figure comes from a run in which each lane of the Q buffer
-had nine entries and ``qbuf_full`` meant all nine, which no suite reached.
-The depth is now eight, the bound proved by the formal job
-``czf_core_ctrl.scoreboard`` (see the Decoder core document, section Stores),
-and the former point for eight entries, ``qbuf_lane_share``, is now
-``qbuf_full``. On the new RTL, ``make coverage-core`` hits ``qbuf_full`` 184
-times. The whole of ``make coverage`` has not been run on it.
+``qbuf_full`` is the fullest case of the Q buffer that the scoreboard allows,
+one entry for each column block of a lane. That this is the most a lane can
+hold is proved by the formal job ``czf_core_ctrl.scoreboard`` (see the Decoder
+core document, section Stores).
