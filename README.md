@@ -59,9 +59,9 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*` and probes of resets, switches and validation) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
 | `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
-| `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
+| `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard and Q buffer occupancy, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
 | `make formal-chain` | Codeword flow from the dispatcher input with the LLRs of one codeword marked, bounded at depth 18, runs starting at a beat boundary (outside CI, about 11 minutes) |
 | `make mutants-prove` | eqy proof of the mutant row listed as equivalent |
 | `make mutants-ci` | Runs each named test once without a fault, then every deliberate test bug of `dv/mutants/mutants.tsv`, each in a copy of the tree against its test |
@@ -72,6 +72,10 @@ make ci
 | `make pnr` | Layout of units on ASAP7 with the OpenROAD flow, checked at both corners (outside CI) |
 | `make gate-units` | Gate-level runs with unit netlists in the layout top, and a reset check from X in Icarus (outside CI, [doc/gate.rst](doc/gate.rst)) |
 | `make code` | Regenerates the default code tables |
+
+The top-level testbench (`build/top_tb/layout/Vtop` and `build/top_tb/full/Vtop`)
+takes `--only=NAME` for one case, `--only='PREFIX*'` for a group and `--list`
+to name the cases without running them.
 
 The layout configuration comes out of reset without an active profile, because
 its cores cannot decode the default code. You load and select a profile with Z
@@ -102,7 +106,7 @@ coverage and the design review.
 | Receive input rate, Z = 32, 60, 64, 100, 128 | every cycle | 1.000 beats per cycle | `make test-framer`, `make test-top` |
 | Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (627 of 627, 12 excluded with reasons) | `make coverage` |
 | Branch coverage of `rtl/` | at least 90% | 99.51% (1,009 of 1,014, 4 excluded with reasons) | `make coverage` |
-| Named cover points of the test plan | every point hit | 183 of 184 (`qbuf_full` not hit, see known issues) | `make coverage` |
+| Named cover points of the test plan | every point hit | 183 of 183 | `make coverage` |
 | Formal proofs | every job passes | 17 of 17 | `make formal` |
 | Formal flow from the dispatcher input, depth 18 | passes | passes | `make formal-chain` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
@@ -128,7 +132,7 @@ identical before and after the move, and no other unit calls it.
 | `full/czf_core_ctrl` | 29,642 | +109.4 | unchanged |
 | `full/czf_core_unload` with the final check | 306,761 | +220.3 | unchanged |
 | `full/czf_core_check` | 148,607 | +622.5 | unchanged |
-| `full/czf_core_dp_lanes2` (two of eight lanes) | 565,956 | +351.5 | final |
+| `full/czf_core_dp_lanes2` (two of eight lanes) | 565,956 | +351.5 | older (Q buffer of nine entries) |
 | `full/czf_hunt` | 278,282 | +476.4 | unchanged |
 | `full/czf_encoder` | 1,335,758 | +559.0 | older |
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
@@ -140,7 +144,7 @@ identical before and after the move, and no other unit calls it.
 | `full/czf_output` | 97,862 | +627.3 | final |
 | `full/czf_regs` | 9,180 | +549.8 | final |
 | `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | final |
-| `layout/czf_core_macro` (arrays as macros) | 538,950 | +34.1 | final |
+| `layout/czf_core_macro` (arrays as macros) | 538,950 | +34.1 | older (Q buffer of nine entries) |
 | `layout/czf_rx_framer_shell` | 65,507 | +778.2 | final |
 | `layout/czf_dispatch` | 245,748 | +264.0 | final |
 | `layout/czf_output` | 40,864 | +703.7 | final |
@@ -150,6 +154,9 @@ identical before and after the move, and no other unit calls it.
 
 Each line is a failing test, a missed target or a part not yet built or run.
 
+- Synthesis: the Q buffer of each core lane went from nine entries to eight
+  after the runs of `layout/czf_core_macro` and `full/czf_core_dp_lanes2`, so
+  those rows are older than the RTL.
 - Synthesis: the full-size encoder (`full/czf_encoder`) has not been
   synthesized since the short codeword path and the bank refill signal of
   the gearbox fix. Its row (+559.0 ps) comes from the earlier RTL. Of two new
@@ -185,12 +192,6 @@ Each line is a failing test, a missed target or a part not yet built or run.
   transmit fixes of this release and has not run since. Its reset check from
   X covers the register and profile netlists only, so the stream outputs'
   reset state is not checked at gate level.
-- Coverage: cover point `qbuf_full` (a lane of the Q buffer holding all nine
-  entries) is never hit. By the issue rules a lane holds at most one entry per
-  column block, eight at `NB_MAX` 64, so the ninth entry appears unreachable
-  at this configuration. This is reasoning, not a proof. `qbuf_lane_share`
-  covers the eight-entry case. `make coverage` prints the point as a known
-  issue and does not fail on it.
 - Formal: the flow from the dispatcher input (`make formal-chain`) is
   bounded at depth 18, covers only runs that start at a beat boundary and
   runs outside CI (about 11 minutes). The codeword flow proof in CI is
@@ -198,8 +199,11 @@ Each line is a failing test, a missed target or a part not yet built or run.
   ends within 13 cycles of its commit) is proved only at the smallest
   profile with abstract cores that return within 8 cycles, and no bound from
   release to packet end under backpressure is proved. The core control is
-  proved at a reduced configuration (2 lanes, 4 column words, Z_MAX 16)
-  (`make formal`, doc/formal.rst).
+  proved at a reduced configuration (2 lanes, 4 column words, Z_MAX 16),
+  and so is the Q buffer bound of one entry per column word, four entries
+  there. The eight-entry depth at `NB_MAX` 64 is checked by an assertion in
+  simulation (`make test-core`, `make test-top`) (`make formal`,
+  doc/formal.rst).
 - Mutants: m01 (dispatcher descriptor write) survives and is waived, because
   the cores sample the descriptor only with its commit pulse. An eqy proof on
   a wrapper that shows the descriptor only with that pulse did not finish.
