@@ -170,6 +170,10 @@ on RTL that differs from it only in comments, formatting and assertions.
 change. The RAM wrapper runs are in the table of layout cell counts. A run
 missing from the table was not made (see the last section).
 
+``full/czf_hunt`` and both framer shell runs were made again after the count
+of alignment word mismatches moved into ``czf_pkg`` as a shared function. They
+gave the same cells, flops and slacks as before the move.
+
 .. list-table::
    :header-rows: 1
 
@@ -228,8 +232,7 @@ missing from the table was not made (see the last section).
      - 28,712
      - 476.4
      - 1,098.3
-     - Unchanged apart from ``czf_pkg``, whose only change since is a field
-       of ``czf_cw_result_t``, which ``czf_hunt`` does not use
+     - Final
    * - ``full/czf_encoder``
      - 1,335,758
      - 48,850
