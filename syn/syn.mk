@@ -12,12 +12,16 @@ SYN_LIBS = $(addprefix $(BUILD)/syn/lib/,$(addsuffix .lib,$(SYN_LIB_NAMES))) \
 # macros. Its flop arrays are counted from the RAM wrapper alone, once per shape. The
 # receive framer takes more than two hours whole, so it is also timed without its hunt
 # correlators (czf_rx_framer_shell), which have their own run. The full-size dispatcher is
-# timed the same way without its lane funnels, with one funnel in a run of its own.
+# timed the same way without its lane funnels, with one funnel in a run of its own. The
+# full-size encoder needs more than 6 GB whole, so it is also timed at full width with two
+# of its eight lanes (czf_encoder_lanes2), with every lane but two column entries per block
+# (czf_encoder_weight2), and whole at the layout size.
 SYN_RUNS_FULL ?= czf_qsn czf_cnu czf_core_ctrl czf_core_dp_lanes2 czf_core_unload czf_core_check \
-  czf_hunt czf_encoder czf_tx_short_encoder czf_tx_framer czf_tx_gearbox czf_rx_framer czf_rx_framer_shell \
-  czf_dispatch czf_dispatch_shell czf_dispatch_funnel czf_output czf_regs czf_profile_macro
+  czf_hunt czf_encoder czf_encoder_lanes2 czf_encoder_weight2 czf_tx_short_encoder czf_tx_framer \
+  czf_tx_gearbox czf_rx_framer czf_rx_framer_shell czf_dispatch czf_dispatch_shell czf_dispatch_funnel \
+  czf_output czf_regs czf_profile_macro
 SYN_RUNS_LAYOUT ?= czf_core_macro $(SYN_RAMS_LAYOUT) $(addsuffix _macro,$(SYN_RAMS_LAYOUT)) \
-  czf_tx czf_rx_framer czf_rx_framer_shell czf_dispatch czf_output czf_regs czf_profile
+  czf_tx czf_encoder czf_rx_framer czf_rx_framer_shell czf_dispatch czf_output czf_regs czf_profile
 
 # File lists by area
 SYN_F_CORE = rtl/common.f rtl/core.f
@@ -49,7 +53,7 @@ SYN_PARAMS_czf_ram_input = WIDTH=320 DEPTH=8
 SYN_PARAMS_czf_ram_app = WIDTH=512 DEPTH=8 WRITE_THROUGH=1
 SYN_PARAMS_czf_ram_sign = WIDTH=64 DEPTH=64
 SYN_PARAMS_czf_ram_bits = WIDTH=64 DEPTH=8
-SYN_PARAMS_czf_ram_queue = WIDTH=652 DEPTH=9 WRITE_THROUGH=1
+SYN_PARAMS_czf_ram_queue = WIDTH=652 DEPTH=8 WRITE_THROUGH=1
 SYN_PARAMS_czf_ram_check = WIDTH=1088 DEPTH=16
 SYN_PARAMS_czf_ram_layer = WIDTH=660 DEPTH=16
 SYN_PARAMS_czf_ram_layer_copy = WIDTH=612 DEPTH=16
@@ -57,6 +61,22 @@ $(foreach ram,$(SYN_RAMS_LAYOUT),$(eval SYN_TOP_$(ram) = czf_ram_1r1w)$(eval SYN
   $(eval SYN_TOP_$(ram)_macro = czf_ram_1r1w)$(eval SYN_F_$(ram)_macro = rtl/common.f) \
   $(eval SYN_PARAMS_$(ram)_macro = $(SYN_PARAMS_$(ram)))$(eval SYN_RAM_$(ram)_macro = macro))
 SYN_F_czf_encoder = $(SYN_F_TX)
+SYN_TOP_czf_encoder_lanes2 = czf_encoder
+SYN_F_czf_encoder_lanes2 = $(SYN_F_TX)
+SYN_CFG_czf_encoder_lanes2 = NUM_CORES:6,Z_MAX:256,LANES:2,NB_MAX:16,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:8,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
+SYN_TOP_czf_encoder_weight2 = czf_encoder
+SYN_F_czf_encoder_weight2 = $(SYN_F_TX)
+SYN_CFG_czf_encoder_weight2 = NUM_CORES:6,Z_MAX:256,LANES:8,NB_MAX:64,MB_MAX:16,ROW_WEIGHT_MAX:32,COL_WEIGHT_MAX:2,NUM_PROFILES:4,LLR_W:5,MSG_W:6,APP_W:8,LINE_W:256,TAG_W:5
+SYN_STAGES_ENCODER = hdr:hdr[*] slot:slot[*]\#slot_valid schedule:sched_entry[*]\#sched_valid \
+  release:bank_release[*] outputs:bank[*]\#bank_valid[*]\#bank_fill[*]\#slot_ready\#busy \
+  placement:e0[*] carry:carry_q[*] \
+  extraction:e1_data[*]\#e1_carry[*]\#e1_amt[*]\#e1_zero[*]\#e1_store[*]\#e1_whole[*]\#e1_extra_amt[*]\#e1_extra_zero[*]\#e1_extra_store\#e1_extra_unit[*] \
+  table:g_table* rotation:e2_block[*]\#e2_wrap*\#e2_entry*\#e2_used*\#e2_whole[*] \
+  into_rotated:e3_rot[*] accumulation:e3_rot[*]\#e3_row*\#e3_take*\#e3_whole[*] \
+  into_parity:p1_p[*]\#p1_prefix* substitution:p1_p[*]\#p1_prefix*
+SYN_STAGES_czf_encoder = $(SYN_STAGES_ENCODER)
+SYN_STAGES_czf_encoder_lanes2 = $(SYN_STAGES_ENCODER)
+SYN_STAGES_czf_encoder_weight2 = $(SYN_STAGES_ENCODER)
 SYN_F_czf_tx_framer = $(SYN_F_TX)
 SYN_F_czf_tx_short_encoder = $(SYN_F_TX)
 SYN_F_czf_tx_gearbox = $(SYN_F_TX)
@@ -128,9 +148,19 @@ $(BUILD)/syn/layout/%/netlist.v: $$(call syn_run_sources,$$*) $(SYN_SCRIPTS) | $
 $(BUILD)/syn/%/done: $(BUILD)/syn/%/netlist.v syn/buffer.py syn/sta.tcl syn/czf.sdc
 	$(call syn_time)
 
+# Worst path of each register group, for the runs that name their groups
+$(BUILD)/syn/%/stages.txt: $(BUILD)/syn/%/done syn/stages.tcl
+	@echo "synth: timing the register groups of $*"
+	@SYN_OUT=$(@D) SYN_LIBS="$(SYN_LIBS)" SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
+	  SYN_STAGES='$(SYN_STAGES_$(notdir $(@D)))' sta -no_init -exit syn/stages.tcl > $(@D)/stages.log 2>&1 || \
+	  { echo "synth: group timing of $* failed, see $(@D)/stages.log"; exit 1; }
+	@cat $@
+
+SYN_STAGED = $(foreach run,$(SYN_DONE),$(if $(SYN_STAGES_$(notdir $(patsubst %/,%,$(dir $(run))))),$(run:done=stages.txt)))
+
 .PRECIOUS: $(SYN_DONE:done=netlist.v)
 
-synth: $(SYN_DONE)
+synth: $(SYN_DONE) $(SYN_STAGED)
 	$(PYTHON) syn/report.py $(BUILD)/syn $(addprefix full/,$(SYN_RUNS_FULL)) \
 	  $(addprefix layout/,$(SYN_RUNS_LAYOUT))
 -include syn/pnr.mk
