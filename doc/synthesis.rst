@@ -8,8 +8,7 @@ cells each unit needs in the layout build (two cores, ``Z_MAX`` 64). You run it
 from the repository root. Each run writes into ``build/syn/full/<run>/`` or
 ``build/syn/layout/<run>/``, and the target ends with a summary table and one
 ``TARGET`` line per run. Runs are independent, so ``make -j 3 synth`` runs three
-at a time. The whole list takes several hours, and the full-size encoder alone
-took 6,508 s of Yosys on a shared 8-core machine. A run repeats only when the
+at a time. The whole list takes several hours. A run repeats only when the
 sources in its own file lists or the synthesis scripts change.
 
 Method
@@ -115,7 +114,22 @@ Runs
    * - ``full/czf_encoder``
      - Full size
      - None
-     - Encoder with its rotators
+     - Encoder with its rotators, whole
+   * - ``full/czf_encoder_lanes2``
+     - Full size with ``LANES`` 2 and ``NB_MAX`` 16, so each lane keeps its
+       full width, eight column words and eight entries per column
+     - None
+     - Placement, extraction, column table, rotation and accumulation of two
+       lanes, and the parity fold, prefix and back-substitution
+   * - ``full/czf_encoder_weight2``
+     - Full size with ``COL_WEIGHT_MAX`` 2
+     - None
+     - Placement, extraction and column table of all eight lanes, two
+       rotations per lane
+   * - ``layout/czf_encoder``
+     - Layout size
+     - None
+     - The whole encoder, with every lane and every column entry
    * - ``full/czf_rx_framer_shell``, ``layout/czf_rx_framer_shell``
      - Full size, layout size
      - Flops
@@ -154,7 +168,7 @@ Runs
      - Cell counts of the other units
 
 The whole ``czf_core`` and ``czf_top`` are not synthesized at full size,
-because the full-size datapath with two of its eight lanes already has 565,956
+because the full-size datapath with two of its eight lanes already has 572,143
 cells, and a whole core would not finish on this machine in reasonable time.
 The core is timed by its parts at full size and as a whole at the layout size.
 
@@ -206,11 +220,11 @@ gave the same cells, flops and slacks as before the move.
      - not recorded
      - Unchanged
    * - ``full/czf_core_dp_lanes2``
-     - 565,956
-     - 50,184
-     - 58,119
-     - 351.5
-     - 659.1
+     - 572,143
+     - 50,176
+     - 58,604
+     - 302.3
+     - 622.2
      - Final
    * - ``full/czf_core_unload`` (contains the final check)
      - 306,761
@@ -239,7 +253,21 @@ gave the same cells, flops and slacks as before the move.
      - 125,234
      - 559.0
      - 771.1
-     - Older, before the short codeword path
+     - Older, before the short codeword path and the bank refill signal
+   * - ``full/czf_encoder_lanes2`` (two of eight lanes)
+     - 437,885
+     - 26,817
+     - 43,871
+     - 562.9
+     - 755.7
+     - Final
+   * - ``full/czf_encoder_weight2`` (two column entries)
+     - 553,014
+     - 31,403
+     - 53,769
+     - 422.3
+     - 639.1
+     - Final
    * - ``full/czf_tx_short_encoder``
      - 172,844
      - not recorded
@@ -304,11 +332,18 @@ gave the same cells, flops and slacks as before the move.
      - 712.3
      - Final
    * - ``layout/czf_core_macro``
-     - 538,950
-     - 51,266
-     - 55,969
-     - 34.1
-     - 410.8
+     - 539,960
+     - 51,234
+     - 55,951
+     - 99.5
+     - 387.4
+     - Final
+   * - ``layout/czf_encoder``
+     - 441,998
+     - 23,155
+     - 42,193
+     - 446.8
+     - 648.7
      - Final
    * - ``layout/czf_rx_framer``
      - 379,374
@@ -361,11 +396,11 @@ framer had missed by 177.6 ps before its short plan was moved a cycle ahead
 Run time and memory
 ~~~~~~~~~~~~~~~~~~~
 
-The table gives the runs made on the final RTL of the core. The time is that
-of Yosys alone (``seconds.txt``), and the peak memory is the largest resident
-set of the run's ``make`` job, taken with ``/usr/bin/time -v``. The two
-schedule copy runs shared one job. Each ran on the shared 8-core machine
-beside other jobs.
+The table gives the runs made on the final RTL of the core and the encoder.
+The time is that of Yosys alone (``seconds.txt``), and the peak memory is the
+largest resident set of the run's ``make`` job, taken with
+``/usr/bin/time -v``. The two schedule copy runs shared one job. Each ran on
+the shared 8-core machine beside other jobs.
 
 .. list-table::
    :header-rows: 1
@@ -376,15 +411,40 @@ beside other jobs.
      - Worst path start
      - Worst path end
    * - ``layout/czf_core_macro``
-     - 3,417
+     - 1,821
      - 3.0
-     - ``hdr[161]`` (input)
-     - ``u_dp.g_lane[0].app_data[336]``
+     - ``hdr[162]`` (input)
+     - ``u_dp.g_lane[0].app_data[57]``
    * - ``full/czf_core_dp_lanes2``
-     - 2,908
-     - 3.0
-     - ``offset[3]`` (input)
-     - ``g_lane[0].app_data[1032]``
+     - 1,692
+     - 3.1
+     - ``offset[0]`` (input)
+     - ``g_lane[0].app_data[1196]``
+   * - ``layout/czf_ram_queue``
+     - 30
+     - 0.2
+     - ``rd_addr[0]`` (input)
+     - ``rd_data[562]`` register
+   * - ``layout/czf_ram_queue_macro``
+     - 6
+     - 0.2
+     - ``wr_en`` (input)
+     - ``rd_data[386]`` register
+   * - ``full/czf_encoder_lanes2``
+     - 1,352
+     - 1.8
+     - ``hdr[171]`` (input, ``kb``)
+     - ``par_a`` register
+   * - ``full/czf_encoder_weight2``
+     - 1,689
+     - 2.2
+     - ``hdr[190]`` (input, ``z``)
+     - A profile constant register, fed from ``z`` through ``split_d``
+   * - ``layout/czf_encoder``
+     - 1,440
+     - 2.1
+     - ``hdr[173]`` (input, ``kb``)
+     - ``par_a`` register
    * - ``layout/czf_ram_layer_copy``
      - 181
      - 0.3
@@ -420,6 +480,136 @@ at the layout size, and its worst path (264.0 ps) runs from the input
 ``beat`` into a control flop, as does the worst path of the full-size
 shell (188.2 ps).
 
+Encoder parts
+~~~~~~~~~~~~~
+
+``czf_encoder`` is a single module without instances, so no part of it can be
+cut out as a black box. The whole run at full size needs more than 6 GB. Its
+run on this RTL was stopped by the kernel's out-of-memory handler after 41
+minutes, in ``abc`` at 6.4 GB, while two layouts ran beside it. The encoder is
+therefore timed in three runs of the same RTL with smaller parameters. They
+have no cut ports, so there are no paths across a cut to add. Together they
+time every register group at full width, and the accumulation with all its
+terms at the layout width.
+
+For every encoder run ``make synth`` writes ``stages.txt`` beside the netlist
+(``syn/stages.tcl``). It gives the worst path that starts at each register
+group, ends at it (the groups named "into"), or starts or ends at a port
+group. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Registers or ports
+     - ``full/czf_encoder_lanes2``
+     - ``full/czf_encoder_weight2``
+     - ``layout/czf_encoder``
+   * - hdr
+     - Input ``hdr``
+     - 562.9
+     - 422.3
+     - 446.8
+   * - slot
+     - Inputs ``slot``, ``slot_valid``
+     - 1,237.5
+     - 1,242.3
+     - 1,237.4
+   * - schedule
+     - Inputs ``sched_entry``, ``sched_valid``
+     - 989.9
+     - 979.4
+     - 1,059.3
+   * - release
+     - Input ``bank_release``
+     - 744.4
+     - 692.1
+     - 733.4
+   * - outputs
+     - Every output
+     - 744.4
+     - 692.1
+     - 733.4
+   * - placement
+     - ``e0``
+     - 857.4
+     - 688.0
+     - 671.8
+   * - carry
+     - ``carry_q``
+     - 1,700.7
+     - 1,700.7
+     - 1,699.0
+   * - extraction
+     - ``e1_*``
+     - 902.0
+     - 752.3
+     - 938.7
+   * - table
+     - ``g_table[*].lane_table``
+     - 1,083.5
+     - 1,071.4
+     - 1,068.1
+   * - rotation
+     - ``e2_*``
+     - 1,086.4
+     - 1,081.8
+     - 1,205.2
+   * - into_rotated
+     - Paths into ``e3_rot``
+     - 791.4
+     - 698.8
+     - 705.9
+   * - accumulation
+     - ``e3_*``
+     - 1,227.3
+     - 1,227.3
+     - 1,059.2
+   * - into_parity
+     - Paths into ``p1_p``, ``p1_prefix``
+     - 755.7
+     - 639.1
+     - 648.7
+   * - substitution
+     - ``p1_p``, ``p1_prefix``
+     - 1,012.6
+     - 960.5
+     - 1,009.6
+
+The placement of a slot into column blocks, the extraction and the column
+table do not depend on the column weight, so ``full/czf_encoder_weight2``
+times them exactly as in the full-size encoder, with all eight lanes at
+``Z_MAX`` 256. Every rotator is the same circuit, and
+``full/czf_encoder_lanes2`` has all eight rotations of a lane. The fold,
+prefix and back-substitution depend on neither parameter and are timed at
+full size in both runs. The worst path of the three runs is in
+``full/czf_encoder_weight2``: 422.3 ps from ``hdr[190]`` (bit 2 of ``z``)
+into a profile constant register through 19 cells. Its worst path between
+flops (639.1 ps) runs from ``quad_q`` through the fold and the prefix into
+``p1_p[57]`` through 23 cells.
+
+Three groups are not timed exactly at full size:
+
+* The accumulation XORs ``LANES`` x ``COL_WEIGHT_MAX`` rotated blocks into
+  each row, 64 at full size. The full-width runs have 16 of them
+  (1,227.3 ps) and the layout run has all 64 at ``Z_MAX`` 64 (1,059.2 ps),
+  so the two extra XOR levels and the wider fanout cost about 170 ps. At
+  full size the accumulation is expected to keep about 1,000 ps.
+* The stall enable ``adv`` loads every pipeline register, and the whole
+  encoder holds four times the rotated block registers of
+  ``full/czf_encoder_weight2``. That adds about one level to its buffer
+  tree, against at least 692.1 ps of slack on the release paths.
+* The search for ``a`` and ``x`` in column ``kb`` runs over every lane and
+  every entry of the column. Only the layout run has both (446.8 ps from
+  ``hdr[173]``, bit 4 of ``kb``, into ``par_a``). At full size the shift
+  field is two bits wider, which adds bits but no logic levels.
+
+These are estimates, not timing results. Note that the fold and prefix
+logic into ``p1_p`` is the same in both full-width runs, but its paths from
+``quad_q`` came out at 755.7 ps and 639.1 ps, because ``quad_q`` has other
+loads in each run and abc maps each run on its own. A whole run can differ
+from the parts by a similar amount.
+
 Decoder core stages
 ~~~~~~~~~~~~~~~~~~~
 
@@ -439,28 +629,28 @@ parts at full size and in the whole core at the layout size.
    * - A
      - ``full/czf_core_dp_lanes2``, ``full/czf_qsn``
      - The QSN takes 985 ps from port to port, and every path between flops in
-       the datapath has at least 659.1 ps. The worst of them runs from the
+       the datapath has at least 622.2 ps. The worst of them runs from the
        stage A rotation (``a_rotation``) to the B1 APP register of lane 1.
    * - B1
      - ``full/czf_core_dp_lanes2``
      - The subtraction, magnitude and first compare level lie between flops of
-       the datapath, with at least 659.1 ps
+       the datapath, with at least 622.2 ps
    * - B2
      - ``full/czf_cnu``
      - Flop to flop 467.4 ps over eight lanes. The path from the B2 registers
        to the ``min2`` output has 104.0 ps within its 400 ps output budget.
    * - C
      - ``full/czf_core_dp_lanes2``
-     - At least 659.1 ps between flops. The worst port path (351.5 ps) runs
-       from ``offset`` through the new message and the APP write-through.
+     - At least 622.2 ps between flops. The worst port path (302.3 ps) runs
+       from ``offset`` to the APP read register of lane 0.
    * - Whole core
      - ``layout/czf_core_macro``
-     - Flop to flop 410.8 ps, from the B2 pair registers of the two-minimum
-       search (``u_cnu.b2_pair``) to the layer result register
-       ``final_check``. The worst path (34.1 ps) starts at ``hdr[161]``,
-       bit 1 of ``offset``, and ends at the APP read register of lane 0
-       through the new message and the write-through. Two tree buffers, an
-       inverter and six abc buffers take 663 ps before the message logic.
+     - Flop to flop 387.4 ps, through 26 cells into the APP read register of
+       lane 3 (``u_dp.g_lane[3].app_data``). Its start is a flop with an
+       asynchronous reset whose name mapping removed. The worst path
+       (99.5 ps) starts at ``hdr[162]``, bit 2 of ``offset``, and ends at
+       the APP read register of lane 0. Two tree buffers, an inverter and
+       four abc buffers take 426 ps of it before the logic.
 
 Failing paths and changes
 -------------------------
@@ -555,10 +745,10 @@ stand-in.
      - 2,856 (576)
      - 520
    * - Q buffer
-     - 9 x 652, write-through
+     - 8 x 652, write-through
      - 8
-     - 35,083 (6,520)
-     - 6,320
+     - 30,368 (5,868)
+     - 6,821
    * - Check min
      - 16 x 1088
      - 1
@@ -575,16 +765,20 @@ stand-in.
      - 55,773 (10,404)
      - 4,906
 
-The schedule copy (``layout/czf_ram_layer_copy``) is the only shape
-synthesized on the final RTL. The other shapes come from earlier runs of the
-same wrapper and stand-in sources, which have not changed since.
+The schedule copy (``layout/czf_ram_layer_copy``) and the Q buffer
+(``layout/czf_ram_queue``) are the shapes synthesized on the final RTL. The
+other shapes come from earlier runs of the same wrapper and stand-in sources,
+which have not changed since. The stand-in of the Q buffer has 501 cells more
+at eight words than it had at nine (6,320), with two flops fewer. abc maps
+its read and write-through select differently, and the difference is left as
+it is.
 
-One core at the layout size therefore holds 1,034,897 cells (199,288 flops) in
-flop arrays, and its stand-ins have 149,558 cells. ``layout/czf_core_macro``
-has 538,950 cells, which leaves 389,392 cells of logic outside the arrays. A
-core with flop arrays would come to about 1.42 million cells. Every store is
+One core at the layout size therefore holds 997,177 cells (194,072 flops) in
+flop arrays, and its stand-ins have 153,566 cells. ``layout/czf_core_macro``
+has 539,960 cells, which leaves 386,394 cells of logic outside the arrays. A
+core with flop arrays would come to about 1.38 million cells. Every store is
 above 1 kbit except the 8 x 64 arrays (512 bits each), so nearly all of the
-1,034,897 cells move into macros in the layout build, but the logic alone is
+997,177 cells move into macros in the layout build, but the logic alone is
 still far past the 40,000 cells that a layout unit may have. The core must be laid out as slices.
 
 The other units measured at the layout size are ``czf_rx_framer`` (379,374
@@ -606,13 +800,15 @@ Not run or not checked
 ----------------------
 
 * The full-size ``czf_core`` and ``czf_top``, for the reason given above.
-* The full-size ``czf_encoder`` on the final RTL. The earlier run took
-  6,508 s of Yosys and more than 8 GB. One new run was stopped after 21
-  minutes, still in the ``read_slang`` front end on the loaded machine, and
-  another after 27 minutes at 6.4 GB for lack of memory beside the other jobs.
-  After the two core runs there was no time left for a run of that length, so
-  it was not started again. Its row comes from the RTL before the short
-  codeword path.
+* The whole full-size ``czf_encoder`` on the final RTL. The earlier run took
+  6,508 s of Yosys and more than 8 GB. Of three runs on later RTL, one was
+  stopped after 21 minutes in the ``read_slang`` front end on the loaded
+  machine, one after 27 minutes at 6.4 GB for lack of memory, and one was
+  stopped by the out-of-memory handler after 41 minutes at 6.4 GB, in
+  ``abc``. Its row comes from the RTL before the short codeword path and the
+  bank refill signal. The encoder is timed by the three runs of Encoder
+  parts instead, and the accumulation over all 64 rotated blocks at full
+  width is an estimate there.
 * The whole ``czf_rx_framer`` at either size on the final RTL, because the
   layout-size run took 7,668 s. The framer is timed by its parts instead
   (see Cut parts). The layout row comes from the RTL before the changes to
