@@ -153,7 +153,7 @@ $(BUILD)/syn/%/stages.txt: $(BUILD)/syn/%/done syn/stages.tcl
 	@echo "synth: timing the register groups of $*"
 	@SYN_OUT=$(@D) SYN_LIBS="$(SYN_LIBS)" SYN_TOP=$(call syn_setting,TOP,$(notdir $(@D)),$(notdir $(@D))) \
 	  SYN_STAGES='$(SYN_STAGES_$(notdir $(@D)))' sta -no_init -exit syn/stages.tcl > $(@D)/stages.log 2>&1 || \
-	  { echo "synth: group timing of $* failed, see $(@D)/stages.log"; exit 1; }
+	  { rm -f $@; echo "synth: group timing of $* failed, see $(@D)/stages.log"; exit 1; }
 	@cat $@
 
 SYN_STAGED = $(foreach run,$(SYN_DONE),$(if $(SYN_STAGES_$(notdir $(patsubst %/,%,$(dir $(run))))),$(run:done=stages.txt)))
