@@ -459,16 +459,17 @@ Known limitations
 * The short encoder meets 533 MHz at full size with a worst slack of 680 ps
   before placement, in 172,844 cells and 14,981 um2 (``make synth``, run
   ``full/czf_tx_short_encoder``).
-* The gearbox meets 533 MHz at full size with a worst slack of 419.6 ps
-  before placement, in 145,564 cells (``make synth``, run
+* The gearbox meets 533 MHz at full size with a worst slack of 476.1 ps
+  before placement, in 145,938 cells (``make synth``, run
   ``full/czf_tx_gearbox``).
-* The encoder has not been timed since the short codeword path was added. A
-  run on this RTL was stopped after 21 minutes, still in the front end,
-  because it could not finish in the time available on the shared machine
-  (the earlier run took 6,508 s). Its control in E0 is the likely long path.
-  The E3 input register holds every rotated block (16,384 flops at full
-  size), which could be dropped if rotation and accumulation fit in one
-  cycle.
+* The whole full-size encoder has not been synthesized on this RTL, because
+  the run needs more memory than the build machine can spare. It is timed
+  with two of its eight lanes (``full/czf_encoder_lanes2``, +562.9 ps), with
+  two column entries (``full/czf_encoder_weight2``, +422.3 ps) and whole at
+  the layout size (``layout/czf_encoder``, +446.8 ps). Rotation takes about
+  790 ps of the cycle and accumulation about 650 to 875 ps, so the E3 input
+  register, which holds every rotated block (16,384 flops at full size), is
+  needed.
 * ``tx_held`` and ``tx_idle`` wait for the last line beat to leave the output
   register, so a stalled line delays a switch.
 

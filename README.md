@@ -116,14 +116,13 @@ coverage and the design review.
 | Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
-doc/synthesis.rst). Every run meets 1.875 ns. "Final" rows were synthesized
-from the RTL of this release, "unchanged" rows from an earlier RTL whose
-sources for that run have not changed, and "older" rows from an RTL that has
-changed since and must be run again. Parts runs time a unit without some of
-its blocks, and the synthesis document gives the paths across each cut. After
-these runs the package gained the alignment word chunk count, a function that
-`czf_hunt` and the receive position check now share. Their Yosys netlists are
-identical before and after the move, and no other unit calls it.
+doc/synthesis.rst). Every run meets 1.875 ns. "Current" rows were synthesized
+from the RTL of this tree, "unchanged" rows from an earlier RTL whose sources
+for that run have not changed, and "older" rows from an RTL that has changed
+since and must be run again. Parts runs time a unit without some of its
+blocks, and the synthesis document gives the paths across each cut. The
+encoder has no sub-modules to cut, so it is timed whole with fewer lanes or
+fewer column entries, and whole at the layout size.
 
 | Run | Cells | Worst slack (ps) | RTL |
 |---|---|---|---|
@@ -132,38 +131,41 @@ identical before and after the move, and no other unit calls it.
 | `full/czf_core_ctrl` | 29,642 | +109.4 | unchanged |
 | `full/czf_core_unload` with the final check | 306,761 | +220.3 | unchanged |
 | `full/czf_core_check` | 148,607 | +622.5 | unchanged |
-| `full/czf_core_dp_lanes2` (two of eight lanes) | 565,956 | +351.5 | older (Q buffer of nine entries) |
-| `full/czf_hunt` | 278,282 | +476.4 | unchanged |
+| `full/czf_core_dp_lanes2` (two of eight lanes) | 572,143 | +302.3 | current |
+| `full/czf_hunt` | 278,282 | +476.4 | current |
 | `full/czf_encoder` | 1,335,758 | +559.0 | older |
+| `full/czf_encoder_lanes2` (two of eight lanes) | 437,885 | +562.9 | current |
+| `full/czf_encoder_weight2` (two column entries) | 553,014 | +422.3 | current |
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
-| `full/czf_tx_framer` | 45,601 | +42.4 | final |
-| `full/czf_tx_gearbox` | 145,938 | +476.1 | final |
-| `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,423 | +767.8 | final |
-| `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | final |
-| `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | final |
-| `full/czf_output` | 97,862 | +627.3 | final |
-| `full/czf_regs` | 9,180 | +549.8 | final |
-| `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | final |
-| `layout/czf_core_macro` (arrays as macros) | 538,950 | +34.1 | older (Q buffer of nine entries) |
-| `layout/czf_rx_framer_shell` | 65,507 | +778.2 | final |
-| `layout/czf_dispatch` | 245,748 | +264.0 | final |
-| `layout/czf_output` | 40,864 | +703.7 | final |
+| `full/czf_tx_framer` | 45,601 | +42.4 | current |
+| `full/czf_tx_gearbox` | 145,938 | +476.1 | current |
+| `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,423 | +767.8 | current |
+| `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | current |
+| `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | current |
+| `full/czf_output` | 97,862 | +627.3 | current |
+| `full/czf_regs` | 9,180 | +549.8 | current |
+| `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | current |
+| `layout/czf_core_macro` (arrays as macros) | 539,960 | +99.5 | current |
+| `layout/czf_encoder` (whole encoder, layout size) | 441,998 | +446.8 | current |
+| `layout/czf_rx_framer_shell` | 65,507 | +778.2 | current |
+| `layout/czf_dispatch` | 245,748 | +264.0 | current |
+| `layout/czf_output` | 40,864 | +703.7 | current |
 | `layout/czf_profile` | 172,072 | +374.4 | unchanged |
 
 ## Known issues
 
 Each line is a failing test, a missed target or a part not yet built or run.
 
-- Synthesis: the Q buffer of each core lane went from nine entries to eight
-  after the runs of `layout/czf_core_macro` and `full/czf_core_dp_lanes2`, so
-  those rows are older than the RTL.
-- Synthesis: the full-size encoder (`full/czf_encoder`) has not been
-  synthesized since the short codeword path and the bank refill signal of
-  the gearbox fix. Its row (+559.0 ps) comes from the earlier RTL. Of two new
-  runs one was stopped for time and one for lack of memory beside the other
-  jobs of this machine, and no third run fitted (the earlier run took 6,508 s
-  and more than 8 GB). The receive framer and the full-size dispatcher are
-  timed by parts, and the whole full-size design does not fit this machine
+- Synthesis: the whole full-size encoder (`full/czf_encoder`) has not been
+  synthesized since the short codeword path and the bank refill signal, and
+  its row (+559.0 ps) comes from the earlier RTL. A run on this RTL was
+  stopped by the out-of-memory handler after 41 minutes at 6.4 GB. The encoder
+  is timed instead with two of its eight lanes, with two column entries, and
+  whole at the layout size (worst +422.3 ps). The accumulation of all 64
+  rotated blocks at full width is an estimate of about +1,000 ps, not a
+  timing run. The receive framer and the full-size dispatcher are timed by
+  parts, the whole layout-size receive framer was not run again after the
+  package change, and the whole full-size design does not fit this machine
   (`make synth`, doc/synthesis.rst).
 - Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
   pass, and of the core only the stage A slice `czf_qsn_stage` passes (on its
