@@ -58,16 +58,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
 
-# Raise the repair's buffer allowance where the hold repair needs it
-CZF_REPAIR_czf_core_ctrl = $(CZF_ROOT)/syn/pnr/repair.tcl
-export PRE_CTS_TCL = $(CZF_REPAIR_$(CZF_UNIT))
-export PRE_GLOBAL_ROUTE_TCL = $(CZF_REPAIR_$(CZF_UNIT))
-
-# Repair setup past zero where the routed wires take the slack of the port paths
-CZF_SETUP_MARGIN_czf_core_ctrl = 20
-ifneq ($(CZF_SETUP_MARGIN_$(CZF_UNIT)),)
-export SETUP_SLACK_MARGIN = $(CZF_SETUP_MARGIN_$(CZF_UNIT))
-endif
 
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
