@@ -12,6 +12,7 @@ CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
 CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
+CZF_LISTS_czf_rx_check = common rx
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
