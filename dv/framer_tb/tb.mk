@@ -16,6 +16,24 @@ $(FRAMER_TB_BIN): $(FRAMER_TB_RTL) $(FRAMER_TB_SOURCES) $(FRAMER_TB_DIR)/framer_
 		-Mdir $(FRAMER_TB_BUILD) -o Vframer_tb $(FRAMER_TB_RTL) $(call cover_args,framer) $(abspath $(FRAMER_TB_SOURCES)) \
 		> $(FRAMER_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(FRAMER_TB_BUILD)/build.log; exit 1)
 
-.PHONY: test-framer
-test-framer: $(FRAMER_TB_BIN)
+# The hunt correlators as laid out, a group of 16 start positions in the layout configuration
+HUNT_TB_BUILD := $(BUILD)/hunt_tb
+HUNT_TB_TOP := czf_hunt_group
+HUNT_TB_RTL := rtl/czf_pkg.sv rtl/rx/czf_hunt.sv syn/pnr/czf_hunt_group.sv
+HUNT_TB_SOURCES := $(FRAMER_TB_DIR)/hunt_tb.cc $(MODEL_SRCS)
+HUNT_TB_BIN := $(HUNT_TB_BUILD)/Vhunt_tb
+
+$(HUNT_TB_BIN): $(HUNT_TB_RTL) $(HUNT_TB_SOURCES) $(MODEL_HDRS)
+	@mkdir -p $(HUNT_TB_BUILD)
+	$(VERILATOR) --cc --exe --build -j $(JOBS) --top-module $(HUNT_TB_TOP) --assert +define+CZF_LAYOUT \
+		--x-assign unique --x-initial unique -Wno-fatal \
+		-CFLAGS "-std=c++17 -I$(abspath $(MODEL_DIR))" -MAKEFLAGS "$(OPT_TB)" \
+		-Mdir $(HUNT_TB_BUILD) -o Vhunt_tb $(HUNT_TB_RTL) $(abspath $(HUNT_TB_SOURCES)) \
+		> $(HUNT_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(HUNT_TB_BUILD)/build.log; exit 1)
+
+.PHONY: test-framer test-hunt-group
+test-framer: $(FRAMER_TB_BIN) test-hunt-group
 	$(FRAMER_TB_BIN) $(FRAMER_TB_RUN_FLAGS)
+
+test-hunt-group: $(HUNT_TB_BIN)
+	$(HUNT_TB_BIN) +verilator+rand+reset+2 +verilator+seed+7

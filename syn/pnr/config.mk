@@ -13,6 +13,9 @@ CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
 CZF_LISTS_czf_rx_check = common rx
+CZF_LISTS_czf_rx_align = common rx
+CZF_LISTS_czf_hunt_group = common rx
+CZF_FILES_czf_hunt_group = syn/pnr/czf_hunt_group.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -54,6 +57,13 @@ CZF_UTILIZATION_czf_qsn_stage = 25
 CZF_DENSITY_czf_qsn_stage = 0.45
 CZF_UTILIZATION_czf_funnel_stage = 25
 CZF_DENSITY_czf_funnel_stage = 0.45
+
+# Receive parts. czf_rx_align has 3,409 port bits on 3,869 cells, so its die is sized
+# for the pins, which need about 360 um of edge at two tracks apart.
+CZF_UTILIZATION_czf_rx_align = 4
+CZF_DENSITY_czf_rx_align = 0.30
+CZF_UTILIZATION_czf_hunt_group = 30
+CZF_DENSITY_czf_hunt_group = 0.50
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
