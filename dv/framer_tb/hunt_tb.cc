@@ -15,7 +15,7 @@
 
 namespace {
 
-constexpr int kGroup = 16;
+constexpr int kGroup = 8;
 constexpr int kAwMax = 128;
 constexpr int kWindow = kGroup + kAwMax - 1;
 constexpr int kBeat = 256;

@@ -16,7 +16,7 @@ $(FRAMER_TB_BIN): $(FRAMER_TB_RTL) $(FRAMER_TB_SOURCES) $(FRAMER_TB_DIR)/framer_
 		-Mdir $(FRAMER_TB_BUILD) -o Vframer_tb $(FRAMER_TB_RTL) $(call cover_args,framer) $(abspath $(FRAMER_TB_SOURCES)) \
 		> $(FRAMER_TB_BUILD)/build.log 2>&1 || (tail -n 40 $(FRAMER_TB_BUILD)/build.log; exit 1)
 
-# The hunt correlators as laid out, a group of 16 start positions in the layout configuration
+# The hunt correlators as laid out, a group of 8 start positions in the layout configuration
 HUNT_TB_BUILD := $(BUILD)/hunt_tb
 HUNT_TB_TOP := czf_hunt_group
 HUNT_TB_RTL := rtl/czf_pkg.sv rtl/rx/czf_hunt.sv syn/pnr/czf_hunt_group.sv

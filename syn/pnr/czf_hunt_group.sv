@@ -8,7 +8,7 @@
 module czf_hunt_group
   import czf_pkg::*;
 #(
-    parameter int unsigned GROUP = 16,
+    parameter int unsigned GROUP = 8,
     localparam int unsigned WINDOW_W = GROUP + AW_MAX - 1,
     localparam int unsigned GROUP_W = $clog2(GROUP),
     localparam int unsigned DIST_W = $clog2(AW_MAX + 1)
