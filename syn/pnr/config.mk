@@ -65,11 +65,16 @@ CZF_DENSITY_czf_rx_align = 0.30
 CZF_UTILIZATION_czf_hunt_group = 30
 CZF_DENSITY_czf_hunt_group = 0.50
 
-# Repair hold to a margin of 30 ps in the receive parts. The port clock carries the
-# insertion delay of WC, about 180 ps more than the clock tree has at BC, so every output
-# from a flop gets hold buffers for BC. The first run of czf_rx_check met hold after global
-# routing with 5.5 ps and ended at -13.6 ps on errors[6] after detailed routing.
-ifneq ($(filter $(CZF_UNIT),czf_rx_check czf_hunt_group),)
+# Repair hold to a margin in the receive parts. The port clock carries the insertion delay
+# of WC, about 180 ps more than the clock tree has at BC, so every output from a flop gets
+# hold buffers for BC. The first runs had a worst hold slack of 5.5 ps (czf_rx_check) and
+# 2.4 ps (czf_rx_align) after global routing, and -13.6 ps on errors[6] and -28.5 ps on
+# superframe after detailed routing, so their second runs repair to 60 ps. czf_hunt_group
+# was started with 30 ps, after the first run of czf_rx_check only.
+ifneq ($(filter $(CZF_UNIT),czf_rx_check czf_rx_align),)
+export HOLD_SLACK_MARGIN = 60
+endif
+ifeq ($(CZF_UNIT),czf_hunt_group)
 export HOLD_SLACK_MARGIN = 30
 endif
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
