@@ -221,6 +221,62 @@ after the final report, buffers and tap cells included.
      - 
      - Not run
      - ``make pnr-czf_funnel_stage``
+   * - ``czf_rx_check``
+     - Whole, layout configuration, first run
+     - 7,170 (6,603 after synthesis)
+     - 0
+     - 399.1
+     - 88.4
+     - 823.6
+     - -13.6
+     - 0
+     - Fail, hold at ``BC``, every net routed
+     - ``make pnr-czf_rx_check``
+   * - ``czf_rx_check``
+     - Second run, hold repaired to 60 ps
+     - 
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Waiting for a layout slot
+     - ``make pnr-czf_rx_check``
+   * - ``czf_rx_align``
+     - Whole, layout configuration, 4% utilization, first run
+     - 8,991 (3,869 after synthesis)
+     - 0
+     - 352.5
+     - 101.4
+     - 691.7
+     - -28.5
+     - 0
+     - Fail, hold at ``BC``, every net routed
+     - ``make pnr-czf_rx_align``
+   * - ``czf_rx_align``
+     - Second run, hold repaired to 60 ps
+     - 
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Waiting for a layout slot
+     - ``make pnr-czf_rx_align``
+   * - ``czf_hunt_group``
+     - ``czf_hunt`` at 8 start positions, layout configuration, hold
+       repaired to 30 ps
+     - 10,175 after synthesis
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Running
+     - ``make pnr-czf_hunt_group``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -362,6 +418,105 @@ Detailed routing of the second run had not started when these figures were
 taken. It waits for the stage A run to end, because the two detailed routers
 together need more memory than the build machine can spare beside its other
 jobs.
+
+Receive parts
+~~~~~~~~~~~~~
+
+Neither receive unit fits one layout, so the receive side is laid out by its
+parts in the layout configuration. The cuts and their sizes after the
+synthesis step of each make target are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cut
+     - Modules it contains
+     - Cells after synthesis
+     - Port bits
+   * - ``czf_rx_check``
+     - Whole
+     - ``czf_rx_check``, ``czf_rx_funnel`` (512 to 128 sign bits)
+     - 6,603
+     - 665
+   * - ``czf_rx_align``
+     - Whole
+     - ``czf_rx_align``
+     - 3,869
+     - 3,409
+   * - ``czf_hunt_group``
+     - ``czf_hunt`` at 8 start positions, inputs registered
+     - ``czf_hunt``
+     - 10,175
+     - 422
+
+``czf_hunt_group`` (``syn/pnr/czf_hunt_group.sv``) builds ``czf_hunt`` for a
+line of 8 start positions. Every correlator (the compare, the four chunk
+counts, their sum and the tolerance compare of one start position) is the one
+of the framer, and only the lowest-match tree and the select of the checked
+distance are smaller. The window, the word, the mask, the tolerance, the
+checked position and the stage enables are registered at its inputs, as the
+framer's stage registers and settings are, and the outputs are the flops of
+``czf_hunt``. A group of 16 positions comes to 19,428 cells after synthesis,
+and the group of 8 is laid out to keep the run short on the shared build
+machine.
+
+``make test-framer`` runs this wrapper first (``make test-hunt-group``), in the
+layout configuration, on 2,200 windows in six blocks of settings, through an
+elastic pipeline with stalls and gaps like the framer's stages 1 to 5. The
+expected result at each start position comes from the reference model
+(``czf::RxFramer``). The 128 window bits are placed at line position 0 and
+again one superframe later, so with a presync count of 1 the model delivers a
+superframe from the second copy exactly when the word matches at position 0,
+and that superframe carries the error count. The testbench compares
+``found``, ``found_offset`` and ``check_match``, and ``check_errors`` on a
+match. A distance above the tolerance is not compared, because the model gives
+error counts for matches only.
+
+``czf_rx_check`` and ``czf_rx_align`` are laid out whole. The full-size
+framer testbench runs the same ``czf_rx_check``, which depends only on the
+line width and ``AW_MAX``, and ``make test-top-layout`` runs both in the
+layout configuration. ``czf_rx_align`` has 3,409 port bits on 3,869 cells (the
+beat in and out and the two pin masks). The pin placer puts a pin on every
+second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
+core is sized for the pins at 4% utilization with a placement density of 0.30.
+
+The first runs of ``czf_rx_check`` and ``czf_rx_align`` routed every net
+without a router violation and met setup at both corners, but failed hold at
+``BC`` on an output driven by a flop (``errors[6]`` at -13.6 ps and
+``superframe`` at -28.5 ps). The port delays in ``syn/pnr/czf.sdc`` are counted
+from a virtual clock with the 230 ps insertion delay of the clock tree at
+``WC``, which is about 180 ps more than the tree has at ``BC``, so every such
+output needs hold buffers at ``BC``. The flow's repair met hold after global
+routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
+second runs start again from clock tree synthesis and repair hold to a margin
+of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
+
+The detailed router of the first ``czf_rx_check`` run took four iterations
+(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
+of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
+16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
+and end cells to that die, 3,405 input and output buffers and 140 buffers on
+long nets, which with the clock tree and the hold buffers takes it from 3,869
+cells to 8,991.
+
+Two receive modules cannot be cut within the rules, so no layout covers them:
+
+* ``czf_rx_framer`` has 65,507 cells without ``czf_hunt`` and about 379,000
+  whole. Its line width is a parameter, but the beat type and the offset and
+  count widths come from the package's configuration, which has a line of 256
+  LLRs in both shipped configurations, so a narrower framer cannot be built
+  without changing the package. What is left besides its submodules is one
+  pipeline of seven 1,280-bit beat registers under one state machine, which is
+  not repeated lane logic that a slice could take.
+* ``czf_dispatch`` has 245,748 cells. Each of its eight lane funnels spans the
+  two-beat window of 512 LLRs, and one lane funnel between its registers is
+  38,080 cells (``czf_funnel_stage``). The lane count and the input buffer
+  write type come from the package's configuration, so the dispatcher cannot
+  be built with fewer lanes.
+
+``czf_rx_funnel`` is also in ``czf_funnel_stage``, at the dispatcher's
+parameters.
 
 Known limits
 ------------
