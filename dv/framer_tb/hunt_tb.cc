@@ -288,12 +288,12 @@ int main(int argc, char** argv) {
       {"hunt_group_zero_word", 40, 2, true, 0.3, 0.2, 200},
   };
 
-  std::printf("hunt group: czf_hunt at %d start positions against the reference model\n", kGroup);
+  std::printf("hunt_group: czf_hunt at %d start positions against the reference model\n", kGroup);
   std::fflush(stdout);
   Bench bench;
   for (int i = 0; i < 4; i++) bench.tick();
   int failed = 0;
   for (const auto& block : blocks) failed += !run_block(bench, block);
-  std::printf("hunt group: %zu blocks, %d failed\n", blocks.size(), failed);
+  std::printf("hunt_group: %zu passed, %d failed\n", blocks.size() - failed, failed);
   return failed ? 1 : 0;
 }
