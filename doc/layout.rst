@@ -268,14 +268,14 @@ after the final report, buffers and tap cells included.
    * - ``czf_hunt_group``
      - ``czf_hunt`` at 8 start positions, layout configuration, hold
        repaired to 30 ps
-     - 10,175 after synthesis
+     - 11,027 (10,175 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Running
+     - 860.0
+     - 100.5
+     - 1,295.0
+     - 3.4
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_hunt_group``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
@@ -480,6 +480,17 @@ layout configuration. ``czf_rx_align`` has 3,409 port bits on 3,869 cells (the
 beat in and out and the two pin masks). The pin placer puts a pin on every
 second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
 core is sized for the pins at 4% utilization with a placement density of 0.30.
+
+``czf_hunt_group`` passed on its first run, with the hold margin of 30 ps
+that the first run of ``czf_rx_check`` called for. Its worst setup path at
+``WC`` runs from the mask register ``aw_mask_q[51]`` into a chunk count of the
+correlators, and its worst hold path at ``BC`` from the ``check_errors[7]``
+register to its output. The hold repair added 57 buffers, 39 in clock tree
+synthesis and 18 after global routing, which ended with a worst hold slack of
+30.4 ps.
+Global routing used 8.6% of the routing resources without overflow. The
+detailed router took four iterations (1,741, 164, 64 and 0 violations) and
+13 minutes, with a peak of 4.5 GB, and the whole run 20 minutes.
 
 The first runs of ``czf_rx_check`` and ``czf_rx_align`` routed every net
 without a router violation and met setup at both corners, but failed hold at
