@@ -423,8 +423,11 @@ Receive parts
 ~~~~~~~~~~~~~
 
 Neither receive unit fits one layout, so the receive side is laid out by its
-parts in the layout configuration. The cuts and their sizes after the
-synthesis step of each make target are below.
+parts in the layout configuration. A part is laid out whole, at a reduced size
+where its width comes from the configuration or a parameter, or as a slice of
+repeated lane logic registered at both ends, and a reduced size that is laid
+out is also run by a testbench against the reference model. The cuts and their
+sizes after the synthesis step of each make target are below.
 
 .. list-table::
    :header-rows: 1
@@ -465,12 +468,12 @@ machine.
 layout configuration, on 2,200 windows in six blocks of settings, through an
 elastic pipeline with stalls and gaps like the framer's stages 1 to 5. The
 expected result at each start position comes from the reference model
-(``czf::RxFramer``). The 128 window bits are placed at line position 0 and
-again one superframe later, so with a presync count of 1 the model delivers a
-superframe from the second copy exactly when the word matches at position 0,
-and that superframe carries the error count. The testbench compares
-``found``, ``found_offset`` and ``check_match``, and ``check_errors`` on a
-match. A distance above the tolerance is not compared, because the model gives
+(``czf::RxFramer``). The 128 window bits from the start position are placed
+at line position 0 and again one superframe later, so with a presync count of
+1 the model delivers a superframe from the second copy exactly when the word
+matches at position 0, and that superframe carries the error count. The
+testbench compares ``found``, ``found_offset`` and ``check_match``, and
+``check_errors`` on a match. A distance above the tolerance is not compared, because the model gives
 error counts for matches only.
 
 ``czf_rx_check`` and ``czf_rx_align`` are laid out whole. The full-size
@@ -481,8 +484,9 @@ beat in and out and the two pin masks). The pin placer puts a pin on every
 second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
 core is sized for the pins at 4% utilization with a placement density of 0.30.
 
-``czf_hunt_group`` passed on its first run, with the hold margin of 30 ps
-that the first run of ``czf_rx_check`` called for. Its worst setup path at
+``czf_hunt_group`` passed on its first run, at 30% utilization and a
+placement density of 0.50, with the hold margin of 30 ps that the first run of
+``czf_rx_check`` called for. Its worst setup path at
 ``WC`` runs from the mask register ``aw_mask_q[51]`` into a chunk count of the
 correlators, and its worst hold path at ``BC`` from the ``check_errors[7]``
 register to its output. The hold repair added 57 buffers, 39 in clock tree
@@ -511,10 +515,11 @@ and end cells to that die, 3,405 input and output buffers and 140 buffers on
 long nets, which with the clock tree and the hold buffers takes it from 3,869
 cells to 8,991.
 
-Two receive modules cannot be cut within the rules, so no layout covers them:
+Two receive modules cannot be cut in any of these ways into a layout of about
+30,000 cells, so no layout covers them:
 
-* ``czf_rx_framer`` has 65,507 cells without ``czf_hunt`` and about 379,000
-  whole. Its line width is a parameter, but the beat type and the offset and
+* ``czf_rx_framer`` has 65,507 cells without ``czf_hunt``, and 379,374 whole
+  on older RTL. Its line width is a parameter, but the beat type and the offset and
   count widths come from the package's configuration, which has a line of 256
   LLRs in both shipped configurations, so a narrower framer cannot be built
   without changing the package. What is left besides its submodules is one
@@ -524,7 +529,10 @@ Two receive modules cannot be cut within the rules, so no layout covers them:
   two-beat window of 512 LLRs, and one lane funnel between its registers is
   38,080 cells (``czf_funnel_stage``). The lane count and the input buffer
   write type come from the package's configuration, so the dispatcher cannot
-  be built with fewer lanes.
+  be built with fewer lanes. Most of a funnel's multiplexers sit in the levels
+  that span the whole window, so a smaller ``Z_MAX`` would not bring eight of
+  them near 30,000 cells either. This is an estimate from the funnel's
+  structure, not a synthesis run.
 
 ``czf_rx_funnel`` is also in ``czf_funnel_stage``, at the dispatcher's
 parameters.
