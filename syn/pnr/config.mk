@@ -59,7 +59,7 @@ CZF_UTILIZATION_czf_funnel_stage = 25
 CZF_DENSITY_czf_funnel_stage = 0.45
 
 # Receive parts. czf_rx_align has 3,409 port bits on 3,869 cells, so its die is sized
-# for the pins, which need about 360 um of edge at two tracks apart.
+# for the pins, which need about 340 um of edge at two tracks apart.
 CZF_UTILIZATION_czf_rx_align = 4
 CZF_DENSITY_czf_rx_align = 0.30
 CZF_UTILIZATION_czf_hunt_group = 30
