@@ -256,14 +256,14 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_rx_align``
    * - ``czf_rx_align``
      - Second run, hold repaired to 60 ps
-     - 
+     - 10,269
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Waiting for a layout slot
+     - 325.0
+     - 127.0
+     - 672.6
+     - 16.3
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_rx_align``
    * - ``czf_hunt_group``
      - ``czf_hunt`` at 8 start positions, layout configuration, hold
@@ -506,6 +506,16 @@ output needs hold buffers at ``BC``. The flow's repair met hold after global
 routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
 second runs start again from clock tree synthesis and repair hold to a margin
 of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
+
+The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
+repair found 587 endpoints below the margin after clock tree synthesis and
+added 1,296 buffers, 641 there and 655 after global routing, which ended with a
+worst hold slack of 59.6 ps and 10.9% of the routing resources in use. Its
+worst setup path at ``WC`` runs from the input ``current_deliver`` to
+``out_beat[500]`` between the two port delays, and its worst hold path at
+``BC`` from ``carry_word[121]`` to ``out_beat[629]``. The detailed router took
+four iterations (1,185, 135, 55 and 0 violations) and 11 minutes, with a peak
+of 6.6 GB, and the run from clock tree synthesis on took 15 minutes.
 
 The detailed router of the first ``czf_rx_check`` run took four iterations
 (2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
