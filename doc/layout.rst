@@ -561,3 +561,12 @@ Known limits
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
   ``czf_core_ctrl`` after clock tree synthesis.
+* No layout covers ``czf_rx_framer`` or ``czf_dispatch``, because neither can
+  be cut into a layout of about 30,000 cells (see Receive parts).
+* The hold margin of the receive parts makes up for the port clock, which
+  carries the clock insertion delay of ``WC`` at ``BC`` as well. Their outputs
+  from flops carry hold buffers that a chip with the same clock tree on both
+  sides of a port would not need.
+* ``make test-hunt-group`` compares ``check_errors`` of ``czf_hunt_group`` only
+  on a match, because the reference model gives the alignment-word error
+  count of matches only.
