@@ -507,6 +507,14 @@ routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
 second runs start again from clock tree synthesis and repair hold to a margin
 of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
 
+The detailed router of the first ``czf_rx_check`` run took four iterations
+(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
+of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
+16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
+and end cells to that die, 3,405 input and output buffers and 140 buffers on
+long nets, which with the clock tree and the hold buffers takes it from 3,869
+cells to 8,991.
+
 The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
 repair found 587 endpoints below the margin after clock tree synthesis and
 added 1,296 buffers, 641 there and 655 after global routing, which ended with a
@@ -516,14 +524,6 @@ worst setup path at ``WC`` runs from the input ``current_deliver`` to
 ``BC`` from ``carry_word[121]`` to ``out_beat[629]``. The detailed router took
 four iterations (1,185, 135, 55 and 0 violations) and 11 minutes, with a peak
 of 6.6 GB, and the run from clock tree synthesis on took 15 minutes.
-
-The detailed router of the first ``czf_rx_check`` run took four iterations
-(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
-of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
-16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
-and end cells to that die, 3,405 input and output buffers and 140 buffers on
-long nets, which with the clock tree and the hold buffers takes it from 3,869
-cells to 8,991.
 
 Two receive modules cannot be cut in any of these ways into a layout of about
 30,000 cells, so no layout covers them:
