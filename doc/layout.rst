@@ -234,14 +234,14 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_rx_check``
    * - ``czf_rx_check``
      - Second run, hold repaired to 60 ps
-     - 
+     - 7,349
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Waiting for a layout slot
+     - 386.6
+     - 119.6
+     - 817.5
+     - 40.2
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_rx_check``
    * - ``czf_rx_align``
      - Whole, layout configuration, 4% utilization, first run
@@ -514,6 +514,15 @@ of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
 and end cells to that die, 3,405 input and output buffers and 140 buffers on
 long nets, which with the clock tree and the hold buffers takes it from 3,869
 cells to 8,991.
+
+The second run of ``czf_rx_check`` passed. Its hold repair added 30 buffers,
+6 in clock tree synthesis and 24 after global routing, which ended with a worst
+hold slack of 61.2 ps and 15.9% of the routing resources in use. Its worst
+setup path at ``WC`` runs from the input ``offset[1]`` through the funnel to
+``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]`` to the
+``done`` output. The detailed router took seven iterations (2,268, 215, 139,
+8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB, and the run
+from clock tree synthesis on took 16 minutes.
 
 The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
 repair found 587 endpoints below the margin after clock tree synthesis and

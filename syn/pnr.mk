@@ -4,7 +4,7 @@
 PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage
 PNR_LAYOUTS += czf_rx_check czf_rx_align czf_hunt_group
 PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
-PNR_UNITS += czf_hunt_group czf_rx_align
+PNR_UNITS += czf_hunt_group czf_rx_align czf_rx_check
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 
