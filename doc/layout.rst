@@ -221,6 +221,62 @@ after the final report, buffers and tap cells included.
      - 
      - Not run
      - ``make pnr-czf_funnel_stage``
+   * - ``czf_rx_check``
+     - Whole, layout configuration, first run
+     - 7,170 (6,603 after synthesis)
+     - 0
+     - 399.1
+     - 88.4
+     - 823.6
+     - -13.6
+     - 0
+     - Fail, hold at ``BC``, every net routed
+     - ``make pnr-czf_rx_check``
+   * - ``czf_rx_check``
+     - Second run, hold repaired to 60 ps
+     - 7,349
+     - 0
+     - 386.6
+     - 119.6
+     - 817.5
+     - 40.2
+     - 0
+     - Pass, every net routed
+     - ``make pnr-czf_rx_check``
+   * - ``czf_rx_align``
+     - Whole, layout configuration, 4% utilization, first run
+     - 8,991 (3,869 after synthesis)
+     - 0
+     - 352.5
+     - 101.4
+     - 691.7
+     - -28.5
+     - 0
+     - Fail, hold at ``BC``, every net routed
+     - ``make pnr-czf_rx_align``
+   * - ``czf_rx_align``
+     - Second run, hold repaired to 60 ps
+     - 10,269
+     - 0
+     - 325.0
+     - 127.0
+     - 672.6
+     - 16.3
+     - 0
+     - Pass, every net routed
+     - ``make pnr-czf_rx_align``
+   * - ``czf_hunt_group``
+     - ``czf_hunt`` at 8 start positions, layout configuration, hold
+       repaired to 30 ps
+     - 11,027 (10,175 after synthesis)
+     - 0
+     - 860.0
+     - 100.5
+     - 1,295.0
+     - 3.4
+     - 0
+     - Pass, every net routed
+     - ``make pnr-czf_hunt_group``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -363,6 +419,143 @@ taken. It waits for the stage A run to end, because the two detailed routers
 together need more memory than the build machine can spare beside its other
 jobs.
 
+Receive parts
+~~~~~~~~~~~~~
+
+Neither receive unit fits one layout, so the receive side is laid out by its
+parts in the layout configuration. A part is laid out whole, at a reduced size
+where its width comes from the configuration or a parameter, or as a slice of
+repeated lane logic registered at both ends, and a reduced size that is laid
+out is also run by a testbench against the reference model. The cuts and their
+sizes after the synthesis step of each make target are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Layout
+     - Cut
+     - Modules it contains
+     - Cells after synthesis
+     - Port bits
+   * - ``czf_rx_check``
+     - Whole
+     - ``czf_rx_check``, ``czf_rx_funnel`` (512 to 128 sign bits)
+     - 6,603
+     - 665
+   * - ``czf_rx_align``
+     - Whole
+     - ``czf_rx_align``
+     - 3,869
+     - 3,409
+   * - ``czf_hunt_group``
+     - ``czf_hunt`` at 8 start positions, inputs registered
+     - ``czf_hunt``
+     - 10,175
+     - 422
+
+``czf_hunt_group`` (``syn/pnr/czf_hunt_group.sv``) builds ``czf_hunt`` for a
+line of 8 start positions. Every correlator (the compare, the four chunk
+counts, their sum and the tolerance compare of one start position) is the one
+of the framer, and only the lowest-match tree and the select of the checked
+distance are smaller. The window, the word, the mask, the tolerance, the
+checked position and the stage enables are registered at its inputs, as the
+framer's stage registers and settings are, and the outputs are the flops of
+``czf_hunt``. A group of 16 positions comes to 19,428 cells after synthesis,
+and the group of 8 is laid out to keep the run short on the shared build
+machine.
+
+``make test-framer`` runs this wrapper first (``make test-hunt-group``), in the
+layout configuration, on 2,200 windows in six blocks of settings, through an
+elastic pipeline with stalls and gaps like the framer's stages 1 to 5. The
+expected result at each start position comes from the reference model
+(``czf::RxFramer``). The 128 window bits from the start position are placed
+at line position 0 and again one superframe later, so with a presync count of
+1 the model delivers a superframe from the second copy exactly when the word
+matches at position 0, and that superframe carries the error count. The
+testbench compares ``found``, ``found_offset`` and ``check_match``, and
+``check_errors`` on a match. A distance above the tolerance is not compared, because the model gives
+error counts for matches only.
+
+``czf_rx_check`` and ``czf_rx_align`` are laid out whole. The full-size
+framer testbench runs the same ``czf_rx_check``, which depends only on the
+line width and ``AW_MAX``, and ``make test-top-layout`` runs both in the
+layout configuration. ``czf_rx_align`` has 3,409 port bits on 3,869 cells (the
+beat in and out and the two pin masks). The pin placer puts a pin on every
+second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
+core is sized for the pins at 4% utilization with a placement density of 0.30.
+
+``czf_hunt_group`` passed on its first run, at 30% utilization and a
+placement density of 0.50, with the hold margin of 30 ps that the first run of
+``czf_rx_check`` called for. Its worst setup path at
+``WC`` runs from the mask register ``aw_mask_q[51]`` into a chunk count of the
+correlators, and its worst hold path at ``BC`` from the ``check_errors[7]``
+register to its output. The hold repair added 57 buffers, 39 in clock tree
+synthesis and 18 after global routing, which ended with a worst hold slack of
+30.4 ps.
+Global routing used 8.6% of the routing resources without overflow. The
+detailed router took four iterations (1,741, 164, 64 and 0 violations) and
+13 minutes, with a peak of 4.5 GB, and the whole run 20 minutes.
+
+The first runs of ``czf_rx_check`` and ``czf_rx_align`` routed every net
+without a router violation and met setup at both corners, but failed hold at
+``BC`` on an output driven by a flop (``errors[6]`` at -13.6 ps and
+``superframe`` at -28.5 ps). The port delays in ``syn/pnr/czf.sdc`` are counted
+from a virtual clock with the 230 ps insertion delay of the clock tree at
+``WC``, which is about 180 ps more than the tree has at ``BC``, so every such
+output needs hold buffers at ``BC``. The flow's repair met hold after global
+routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
+second runs start again from clock tree synthesis and repair hold to a margin
+of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
+
+The detailed router of the first ``czf_rx_check`` run took four iterations
+(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
+of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
+16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
+and end cells to that die, 3,405 input and output buffers and 140 buffers on
+long nets, which with the clock tree and the hold buffers takes it from 3,869
+cells to 8,991.
+
+The second run of ``czf_rx_check`` passed. Its hold repair added 30 buffers,
+6 in clock tree synthesis and 24 after global routing, which ended with a worst
+hold slack of 61.2 ps and 15.9% of the routing resources in use. Its worst
+setup path at ``WC`` runs from the input ``offset[1]`` through the funnel to
+``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]`` to the
+``done`` output. The detailed router took seven iterations (2,268, 215, 139,
+8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB, and the run
+from clock tree synthesis on took 16 minutes.
+
+The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
+repair found 587 endpoints below the margin after clock tree synthesis and
+added 1,296 buffers, 641 there and 655 after global routing, which ended with a
+worst hold slack of 59.6 ps and 10.9% of the routing resources in use. Its
+worst setup path at ``WC`` runs from the input ``current_deliver`` to
+``out_beat[500]`` between the two port delays, and its worst hold path at
+``BC`` from ``carry_word[121]`` to ``out_beat[629]``. The detailed router took
+four iterations (1,185, 135, 55 and 0 violations) and 11 minutes, with a peak
+of 6.6 GB, and the run from clock tree synthesis on took 15 minutes.
+
+Two receive modules cannot be cut in any of these ways into a layout of about
+30,000 cells, so no layout covers them:
+
+* ``czf_rx_framer`` has 65,507 cells without ``czf_hunt``, and 379,374 whole
+  on older RTL. Its line width is a parameter, but the beat type and the offset and
+  count widths come from the package's configuration, which has a line of 256
+  LLRs in both shipped configurations, so a narrower framer cannot be built
+  without changing the package. What is left besides its submodules is one
+  pipeline of seven 1,280-bit beat registers under one state machine, which is
+  not repeated lane logic that a slice could take.
+* ``czf_dispatch`` has 245,748 cells. Each of its eight lane funnels spans the
+  two-beat window of 512 LLRs, and one lane funnel between its registers is
+  38,080 cells (``czf_funnel_stage``). The lane count and the input buffer
+  write type come from the package's configuration, so the dispatcher cannot
+  be built with fewer lanes. Most of a funnel's multiplexers sit in the levels
+  that span the whole window, so a smaller ``Z_MAX`` would not bring eight of
+  them near 30,000 cells either. This is an estimate from the funnel's
+  structure, not a synthesis run.
+
+``czf_rx_funnel`` is also in ``czf_funnel_stage``, at the dispatcher's
+parameters.
+
 Known limits
 ------------
 
@@ -377,3 +570,12 @@ Known limits
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
   ``czf_core_ctrl`` after clock tree synthesis.
+* No layout covers ``czf_rx_framer`` or ``czf_dispatch``, because neither can
+  be cut into a layout of about 30,000 cells (see Receive parts).
+* The hold margin of the receive parts makes up for the port clock, which
+  carries the clock insertion delay of ``WC`` at ``BC`` as well. Their outputs
+  from flops carry hold buffers that a chip with the same clock tree on both
+  sides of a port would not need.
+* ``make test-hunt-group`` compares ``check_errors`` of ``czf_hunt_group`` only
+  on a match, because the reference model gives the alignment-word error
+  count of matches only.

@@ -12,6 +12,10 @@ CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
 CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
+CZF_LISTS_czf_rx_check = common rx
+CZF_LISTS_czf_rx_align = common rx
+CZF_LISTS_czf_hunt_group = common rx
+CZF_FILES_czf_hunt_group = syn/pnr/czf_hunt_group.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -53,21 +57,31 @@ CZF_UTILIZATION_czf_qsn_stage = 25
 CZF_DENSITY_czf_qsn_stage = 0.45
 CZF_UTILIZATION_czf_funnel_stage = 25
 CZF_DENSITY_czf_funnel_stage = 0.45
+
+# Receive parts. czf_rx_align has 3,409 port bits on 3,869 cells, so its die is sized
+# for the pins, which need about 340 um of edge at two tracks apart.
+CZF_UTILIZATION_czf_rx_align = 4
+CZF_DENSITY_czf_rx_align = 0.30
+CZF_UTILIZATION_czf_hunt_group = 30
+CZF_DENSITY_czf_hunt_group = 0.50
+
+# Repair hold to a margin in the receive parts. The port clock carries the insertion delay
+# of WC, about 180 ps more than the clock tree has at BC, so every output from a flop gets
+# hold buffers for BC. The first runs had a worst hold slack of 5.5 ps (czf_rx_check) and
+# 2.4 ps (czf_rx_align) after global routing, and -13.6 ps on errors[6] and -28.5 ps on
+# superframe after detailed routing, so their second runs repair to 60 ps. czf_hunt_group
+# was started with 30 ps, after the first run of czf_rx_check only.
+ifneq ($(filter $(CZF_UNIT),czf_rx_check czf_rx_align),)
+export HOLD_SLACK_MARGIN = 60
+endif
+ifeq ($(CZF_UNIT),czf_hunt_group)
+export HOLD_SLACK_MARGIN = 30
+endif
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
 
-# Raise the repair's buffer allowance where the hold repair needs it
-CZF_REPAIR_czf_core_ctrl = $(CZF_ROOT)/syn/pnr/repair.tcl
-export PRE_CTS_TCL = $(CZF_REPAIR_$(CZF_UNIT))
-export PRE_GLOBAL_ROUTE_TCL = $(CZF_REPAIR_$(CZF_UNIT))
-
-# Repair setup past zero where the routed wires take the slack of the port paths
-CZF_SETUP_MARGIN_czf_core_ctrl = 20
-ifneq ($(CZF_SETUP_MARGIN_$(CZF_UNIT)),)
-export SETUP_SLACK_MARGIN = $(CZF_SETUP_MARGIN_$(CZF_UNIT))
-endif
 
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
