@@ -13,6 +13,15 @@ CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
 
+# Transmit units. Only the short plan is small enough for a layout, and the others
+# are set up for the cell count of the synthesis step.
+CZF_LISTS_czf_tx_short_plan = common tx
+CZF_LISTS_czf_tx_framer = common tx
+CZF_LISTS_czf_encoder = common tx
+CZF_LISTS_czf_tx_short_encoder = common tx
+CZF_LISTS_czf_tx_gearbox = common tx
+CZF_LISTS_czf_tx = common tx
+
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
 
