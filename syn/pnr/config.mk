@@ -21,6 +21,16 @@ CZF_LISTS_czf_encoder = common tx
 CZF_LISTS_czf_tx_short_encoder = common tx
 CZF_LISTS_czf_tx_gearbox = common tx
 CZF_LISTS_czf_tx = common tx
+CZF_LISTS_czf_encoder_small = common tx
+CZF_FILES_czf_encoder_small = syn/pnr/czf_tx_small.sv
+CZF_LISTS_czf_tx_gearbox_small = common tx
+CZF_FILES_czf_tx_gearbox_small = syn/pnr/czf_tx_small.sv
+
+# Raise slang's unroll limit for the encoder, whose rotator and row loops pass the
+# default of 4,000
+CZF_SLANG_ARGS_czf_encoder = --unroll-limit 1000000
+CZF_SLANG_ARGS_czf_tx = --unroll-limit 1000000
+export SYNTH_SLANG_ARGS = $(CZF_SLANG_ARGS_$(CZF_UNIT))
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
