@@ -132,8 +132,9 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
      - 379,374
      - None
    * - ``czf_tx``
-     - Not measured
-     - None
+     - 3,751 for the short plan, over 30,000 for each other transmit module
+       (see Transmit side)
+     - ``czf_tx_short_plan`` whole (``make pnr-czf_tx_short_plan``)
 
 ``czf_qsn_stage`` (``syn/pnr/czf_qsn_stage.sv``) registers the header ``z``,
 the rotation and the APP word in front of ``czf_qsn`` and the rotated word
@@ -221,6 +222,17 @@ after the final report, buffers and tap cells included.
      - 
      - Not run
      - ``make pnr-czf_funnel_stage``
+   * - ``czf_tx_short_plan``
+     - Whole, layout configuration
+     - 3,751 after synthesis
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not run yet, waiting for a layout slot
+     - ``make pnr-czf_tx_short_plan``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -363,6 +375,92 @@ taken. It waits for the stage A run to end, because the two detailed routers
 together need more memory than the build machine can spare beside its other
 jobs.
 
+Transmit side
+~~~~~~~~~~~~~
+
+The transmit modules were counted at the layout size with the synthesis step
+of the flow, one module at a time. You run it with the flow's ``synth`` target
+and ``CZF_UNIT`` set to the module, for example::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     WORK_HOME=$PWD/build/synth CZF_UNIT=czf_tx_gearbox synth
+
+The cell count is taken from ``synth_stat.txt``. Only the short plan is small
+enough for a layout.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Configuration
+     - Cells after synthesis
+     - Layout
+   * - ``czf_tx_short_plan``
+     - Layout
+     - 3,751
+     - Whole (``make pnr-czf_tx_short_plan``)
+   * - ``czf_tx_framer``
+     - Layout
+     - 50,145, and 54,370 with the flow's area script (``ABC_AREA=1``)
+     - None
+   * - ``czf_tx_gearbox``
+     - Layout
+     - 115,161
+     - None
+   * - ``czf_tx_short_encoder``
+     - Layout
+     - 196,382
+     - None
+   * - ``czf_encoder``
+     - Layout
+     - Synthesis step still running
+     - None
+   * - ``czf_encoder_small``
+     - ``MB_MAX`` 4, ``NB_MAX`` 16, ``COL_WEIGHT_MAX`` 2
+     - 166,361
+     - None
+   * - ``czf_tx_gearbox_small``
+     - ``MB_MAX`` 4, ``NB_MAX`` 16, ``COL_WEIGHT_MAX`` 2
+     - 68,299
+     - None
+   * - ``czf_tx``
+     - Layout
+     - Not counted, as it contains every module above
+     - None
+
+The framer was first started as a layout whole, and it was stopped once its
+synthesis step had given 50,145 cells, far past what a layout may have here.
+Its size comes from the 256-bit beat. The payload window, the funnels and the
+sequencer are written in ``czf_tx_framer`` itself, and the beat width is fixed
+for every configuration by the piece and plan types of ``czf_tx_pkg``. Apart
+from the widths of the header fields, only ``Z_MAX`` and ``LANES`` reach the
+framer, in the limit on joined runs, so the framer of the layout
+configuration is about as large as the full-size one (45,601 cells in
+``make synth``, run ``full/czf_tx_framer``).
+The short plan is the only part of it that is a module of its own.
+
+The short encoder takes no width from the configuration either. Its limits (12
+systematic blocks of up to 32 bits, 8 rows and two codewords per beat) follow
+from the beat width, and its 192 rotators and their row sums are written in
+the module.
+
+The encoder and the gearbox take their widths from the configuration, but the
+beat sets a floor under them. Up to 16 blocks of 17 bits or 8 blocks of 33 bits
+end in one beat, so the encoder needs its eight lanes at ``Z_MAX`` 64, and the
+gearbox its 17 placers (see the transmit unit, Encoder and Gearbox).
+``syn/pnr/czf_tx_small.sv`` keeps both and cuts the rows, the columns and the
+column weight to ``MB_MAX`` 4, ``NB_MAX`` 16 and ``COL_WEIGHT_MAX`` 2. Those
+wrappers are for the cell count only, and no testbench runs that
+configuration. Even there both modules stay far above 30,000 cells. Their
+repeated parts (the block extraction, rotators, row accumulators and
+back-substitution of the encoder, the placers of the gearbox) are loops and
+generate blocks inside the modules, not modules of their own. A slice
+registered at both ends would therefore lay out a copy of that code rather
+than the RTL, so no slice of them is set up.
+
+The encoder's rotator and row loops pass slang's default unroll limit of
+4,000, so ``syn/pnr/config.mk`` raises it for ``czf_encoder`` and ``czf_tx``.
+
 Known limits
 ------------
 
@@ -373,6 +471,10 @@ Known limits
   ``PNR_UNITS``. Its second run and its figures so far are described above.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
+* No layout covers ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``,
+  ``czf_tx_short_encoder`` or ``czf_tx_gearbox``. Each is far above 30,000
+  cells at the layout size and cannot be cut into a module-level slice (see
+  Transmit side).
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and

@@ -1,9 +1,8 @@
 // Transmit units at the smallest configuration
 
-// Synthesis counts only. These configurations keep the eight lanes and Z_MAX 64 that a
-// 256-bit beat needs, and cut the row count, the column count and the column weight to
-// the least that a profile can use. They are not run by any testbench, so they are not
-// laid out.
+// Synthesis counts only. This configuration keeps the eight lanes and Z_MAX 64 that a
+// 256-bit beat needs, and cuts the row count, the column count and the column weight to
+// a quarter of the layout configuration. No testbench runs it, so it is not laid out.
 package czf_tx_small_pkg;
   import czf_pkg::*;
 
