@@ -413,7 +413,7 @@ enough for a layout.
      - None
    * - ``czf_encoder``
      - Layout
-     - Synthesis step still running
+     - 485,205
      - None
    * - ``czf_encoder_small``
      - ``MB_MAX`` 4, ``NB_MAX`` 16, ``COL_WEIGHT_MAX`` 2
@@ -425,7 +425,7 @@ enough for a layout.
      - None
    * - ``czf_tx``
      - Layout
-     - Not counted, as it contains every module above
+     - Not counted whole, 846,893 as the sum of the four modules above it
      - None
 
 The framer was first started as a layout whole, and it was stopped once its
