@@ -425,7 +425,8 @@ enough for a layout.
      - None
    * - ``czf_tx``
      - Layout
-     - Not counted whole, 846,893 as the sum of the four modules above it
+     - Not counted whole, 846,893 as the sum of the framer, the gearbox and
+       both encoders
      - None
 
 The framer was first started as a layout whole, and it was stopped once its
