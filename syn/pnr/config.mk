@@ -32,6 +32,13 @@ CZF_SLANG_ARGS_czf_encoder = --unroll-limit 1000000
 CZF_SLANG_ARGS_czf_tx = --unroll-limit 1000000
 export SYNTH_SLANG_ARGS = $(CZF_SLANG_ARGS_$(CZF_UNIT))
 
+# Second attempt at the short plan. The first ended at -15.4 ps of hold slack at BC on
+# the plan outputs, which the repair after clock tree synthesis had brought to zero
+# with the parasitics of placement and which lost it after detailed routing. The
+# repair now keeps a hold margin of 40 ps.
+CZF_HOLD_MARGIN_czf_tx_short_plan = 40
+export HOLD_SLACK_MARGIN = $(or $(CZF_HOLD_MARGIN_$(CZF_UNIT)),0)
+
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
 
