@@ -223,15 +223,15 @@ after the final report, buffers and tap cells included.
      - Not run
      - ``make pnr-czf_funnel_stage``
    * - ``czf_tx_short_plan``
-     - Whole, layout configuration
-     - 3,751 after synthesis
+     - Whole, layout configuration, first attempt
+     - 5,097 (3,751 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Not run yet, waiting for a layout slot
+     - 68.7
+     - 80.7
+     - 608.7
+     - -15.4
+     - 0
+     - Fail, hold at ``BC``, every net routed (see Transmit side)
      - ``make pnr-czf_tx_short_plan``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
@@ -461,6 +461,59 @@ than the RTL, so no slice of them is set up.
 
 The encoder's rotator and row loops pass slang's default unroll limit of
 4,000, so ``syn/pnr/config.mk`` raises it for ``czf_encoder`` and ``czf_tx``.
+
+The first layout of ``czf_tx_short_plan`` used the shared floorplan and flow
+settings. Every net was routed and the detailed router ended without a
+violation after six iterations (982, 101, 62, 1, 1 and 0), but the hold slack
+at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Floorplan (ideal clocks)
+     - 4,048
+     - 82.8
+     - -141.5
+   * - Detailed placement (ideal clocks)
+     - 4,470
+     - 4.4
+     - -120.8
+   * - Clock tree synthesis
+     - 5,097
+     - 68.6
+     - 0.0
+   * - Global routing, after the flow's repair
+     - 5,097
+     - 38.8
+     - 0.7
+   * - Final, ``WC``
+     - 5,097
+     - 68.7
+     - 80.7
+   * - Final, ``BC``
+     - 5,097
+     - 608.7
+     - -15.4
+
+The hold repair after clock tree synthesis starts from 206 violating
+endpoints and clears them with 596 buffers. Every endpoint named in its log is
+an output (``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them because the port delays are counted from a
+virtual clock with 230 ps of insertion delay, while this small unit's own
+clock tree has about 60 ps at ``BC``, so a path from a flop to an output must
+take at least 180 ps there. The failing path at ``BC`` runs from
+``place_q[293]`` to ``plan[164]`` and arrives at 164.6 ps. The repair had
+brought the hold slack to zero with the parasitics of placement, and global
+routing left 0.7 ps, which the parasitics of the routed wires took away. The worst setup path at ``WC`` runs
+from the input ``cw[1]`` to ``plan[130]`` through the plan's selection,
+between the two port delays. Global routing used 12.8% of the routing
+resources without overflow, and the whole run took 12 minutes.
+
+The second attempt keeps a hold margin of 40 ps in the flow's repair for this
+unit (``syn/pnr/config.mk``).
 
 Known limits
 ------------
