@@ -1,4 +1,4 @@
-// Transmit units at the smallest configuration
+// Transmit units at a reduced configuration
 
 // Synthesis counts only. This configuration keeps the eight lanes and Z_MAX 64 that a
 // 256-bit beat needs, and cuts the row count, the column count and the column weight to
