@@ -223,15 +223,15 @@ after the final report, buffers and tap cells included.
      - Not run
      - ``make pnr-czf_funnel_stage``
    * - ``czf_tx_short_plan``
-     - Whole, layout configuration, first attempt
-     - 5,097 (3,751 after synthesis)
+     - Whole, layout configuration, hold margin of 40 ps
+     - 5,980 (3,751 after synthesis)
      - 0
-     - 68.7
-     - 80.7
-     - 608.7
-     - -15.4
+     - 41.7
+     - 82.8
+     - 589.2
+     - 26.1
      - 0
-     - Fail, hold at ``BC``, every net routed (see Transmit side)
+     - Pass on the second attempt, every net routed
      - ``make pnr-czf_tx_short_plan``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
@@ -465,7 +465,9 @@ The encoder's rotator and row loops pass slang's default unroll limit of
 The first layout of ``czf_tx_short_plan`` used the shared floorplan and flow
 settings. Every net was routed and the detailed router ended without a
 violation after six iterations (982, 101, 62, 1, 1 and 0), but the hold slack
-at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below.
+at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below,
+as the flow reports them over both corners, with the final slacks of each
+corner from the check.
 
 .. list-table::
    :header-rows: 1
@@ -513,7 +515,45 @@ between the two port delays. Global routing used 12.8% of the routing
 resources without overflow, and the whole run took 12 minutes.
 
 The second attempt keeps a hold margin of 40 ps in the flow's repair for this
-unit (``syn/pnr/config.mk``).
+unit (``syn/pnr/config.mk``), and it passes. Its figures are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Detailed placement (ideal clocks)
+     - 4,470
+     - 4.4
+     - -120.8
+   * - Clock tree synthesis
+     - 5,972
+     - 16.0
+     - 25.3
+   * - Global routing, after the flow's repair
+     - 5,980
+     - 15.8
+     - 40.4
+   * - Final, ``WC``
+     - 5,980
+     - 41.7
+     - 82.8
+   * - Final, ``BC``
+     - 5,980
+     - 589.2
+     - 26.1
+
+The hold repair after clock tree synthesis starts from 240 endpoints below the
+margin and stops at 25.3 ps with a warning that it cannot reach the margin
+everywhere (``RSZ-0064``). The repair after global routing adds eight more
+buffers. The detailed router took six iterations (1,096, 112, 51, 1, 1 and 0
+violations) and 6 minutes, with a peak of 3.8 GB, and the whole run took 10
+minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
+``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
+output ``plan[154]``. The hold buffers cost the setup slack of the paths from
+input to output, from 68.7 ps in the first attempt to 41.7 ps.
 
 Known limits
 ------------
@@ -528,7 +568,8 @@ Known limits
 * No layout covers ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``,
   ``czf_tx_short_encoder`` or ``czf_tx_gearbox``. Each is far above 30,000
   cells at the layout size and cannot be cut into a module-level slice (see
-  Transmit side).
+  Transmit side). ``czf_tx_short_plan`` passes but is not yet in
+  ``PNR_UNITS``.
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
