@@ -435,10 +435,10 @@ Its size comes from the 256-bit beat. The payload window, the funnels and the
 sequencer are written in ``czf_tx_framer`` itself, and the beat width is fixed
 for every configuration by the piece and plan types of ``czf_tx_pkg``. Apart
 from the widths of the header fields, only ``Z_MAX`` and ``LANES`` reach the
-framer, in the limit on joined runs, so the framer of the layout
-configuration is about as large as the full-size one (45,601 cells in
-``make synth``, run ``full/czf_tx_framer``).
-The short plan is the only part of it that is a module of its own.
+framer, in the limit on joined runs, so the framer of the layout configuration
+is about as large as the full-size one (45,601 cells in ``make synth``, run
+``full/czf_tx_framer``). The short plan is the only part of it that is a
+module of its own.
 
 The short encoder takes no width from the configuration either. Its limits (12
 systematic blocks of up to 32 bits, 8 rows and two codewords per beat) follow
@@ -501,18 +501,19 @@ corner from the check.
      - 608.7
      - -15.4
 
-The hold repair after clock tree synthesis starts from 206 violating
-endpoints and clears them with 596 buffers. Every endpoint named in its log is
-an output (``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them because the port delays are counted from a
-virtual clock with 230 ps of insertion delay, while this small unit's own
-clock tree has about 60 ps at ``BC``, so a path from a flop to an output must
-take at least 180 ps there. The failing path at ``BC`` runs from
-``place_q[293]`` to ``plan[164]`` and arrives at 164.6 ps. The repair had
-brought the hold slack to zero with the parasitics of placement, and global
-routing left 0.7 ps, which the parasitics of the routed wires took away. The worst setup path at ``WC`` runs
-from the input ``cw[1]`` to ``plan[130]`` through the plan's selection,
-between the two port delays. Global routing used 12.8% of the routing
-resources without overflow, and the whole run took 12 minutes.
+The hold repair after clock tree synthesis starts from 206 violating endpoints
+and clears them with 596 buffers. Every endpoint named in its log is an output
+(``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them
+because the port delays are counted from a virtual clock with 230 ps of
+insertion delay, while this small unit's own clock tree has about 60 ps at
+``BC``, so a path from a flop to an output must take at least 180 ps there.
+The failing path at ``BC`` runs from ``place_q[293]`` to ``plan[164]`` and
+arrives at 164.6 ps. The repair had brought the hold slack to zero with the
+parasitics of placement, and global routing left 0.7 ps, which the parasitics
+of the routed wires took away. The worst setup path at ``WC`` runs from the
+input ``cw[1]`` to ``plan[130]`` through the plan's selection, between the two
+port delays. Global routing used 12.8% of the routing resources without
+overflow, and the whole run took 12 minutes.
 
 The second attempt keeps a hold margin of 40 ps in the flow's repair for this
 unit (``syn/pnr/config.mk``), and it passes. Its figures are below.
