@@ -132,8 +132,9 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
      - 379,374
      - None
    * - ``czf_tx``
-     - Not measured
-     - None
+     - 3,751 for the short plan, over 30,000 for each other transmit module
+       (see Transmit side)
+     - ``czf_tx_short_plan`` whole (``make pnr-czf_tx_short_plan``)
 
 ``czf_qsn_stage`` (``syn/pnr/czf_qsn_stage.sv``) registers the header ``z``,
 the rotation and the APP word in front of ``czf_qsn`` and the rotated word
@@ -277,6 +278,17 @@ after the final report, buffers and tap cells included.
      - 0
      - Pass, every net routed
      - ``make pnr-czf_hunt_group``
+   * - ``czf_tx_short_plan``
+     - Whole, layout configuration, hold margin of 40 ps
+     - 5,980 (3,751 after synthesis)
+     - 0
+     - 41.7
+     - 82.8
+     - 589.2
+     - 26.1
+     - 0
+     - Pass on the second attempt, every net routed
+     - ``make pnr-czf_tx_short_plan``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -428,6 +440,18 @@ where its width comes from the configuration or a parameter, or as a slice of
 repeated lane logic registered at both ends, and a reduced size that is laid
 out is also run by a testbench against the reference model. The cuts and their
 sizes after the synthesis step of each make target are below.
+Transmit side
+~~~~~~~~~~~~~
+
+The transmit modules were counted at the layout size with the synthesis step
+of the flow, one module at a time. You run it with the flow's ``synth`` target
+and ``CZF_UNIT`` set to the module, for example::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     WORK_HOME=$PWD/build/synth CZF_UNIT=czf_tx_gearbox synth
+
+The cell count is taken from ``synth_stat.txt``. Only the short plan is small
+enough for a layout.
 
 .. list-table::
    :header-rows: 1
@@ -555,6 +579,170 @@ Two receive modules cannot be cut in any of these ways into a layout of about
 
 ``czf_rx_funnel`` is also in ``czf_funnel_stage``, at the dispatcher's
 parameters.
+   * - Module
+     - Configuration
+     - Cells after synthesis
+     - Layout
+   * - ``czf_tx_short_plan``
+     - Layout
+     - 3,751
+     - Whole (``make pnr-czf_tx_short_plan``)
+   * - ``czf_tx_framer``
+     - Layout
+     - 50,145, and 54,370 with the flow's area script (``ABC_AREA=1``)
+     - None
+   * - ``czf_tx_gearbox``
+     - Layout
+     - 115,161
+     - None
+   * - ``czf_tx_short_encoder``
+     - Layout
+     - 196,382
+     - None
+   * - ``czf_encoder``
+     - Layout
+     - 485,205
+     - None
+   * - ``czf_encoder_small``
+     - ``MB_MAX`` 4, ``NB_MAX`` 16, ``COL_WEIGHT_MAX`` 2
+     - 166,361
+     - None
+   * - ``czf_tx_gearbox_small``
+     - ``MB_MAX`` 4, ``NB_MAX`` 16, ``COL_WEIGHT_MAX`` 2
+     - 68,299
+     - None
+   * - ``czf_tx``
+     - Layout
+     - Not counted whole, 846,893 as the sum of the framer, the gearbox and
+       both encoders
+     - None
+
+The framer was first started as a layout whole, and it was stopped once its
+synthesis step had given 50,145 cells, far past what a layout may have here.
+Its size comes from the 256-bit beat. The payload window, the funnels and the
+sequencer are written in ``czf_tx_framer`` itself, and the beat width is fixed
+for every configuration by the piece and plan types of ``czf_tx_pkg``. Apart
+from the widths of the header fields, only ``Z_MAX`` and ``LANES`` reach the
+framer, in the limit on joined runs, so the framer of the layout configuration
+is about as large as the full-size one (45,601 cells in ``make synth``, run
+``full/czf_tx_framer``). The short plan is the only part of it that is a
+module of its own.
+
+The short encoder takes no width from the configuration either. Its limits (12
+systematic blocks of up to 32 bits, 8 rows and two codewords per beat) follow
+from the beat width, and its 192 rotators and their row sums are written in
+the module.
+
+The encoder and the gearbox take their widths from the configuration, but the
+beat sets a floor under them. Up to 16 blocks of 17 bits or 8 blocks of 33 bits
+end in one beat, so the encoder needs its eight lanes at ``Z_MAX`` 64, and the
+gearbox its 17 placers (see the transmit unit, Encoder and Gearbox).
+``syn/pnr/czf_tx_small.sv`` keeps both and cuts the rows, the columns and the
+column weight to ``MB_MAX`` 4, ``NB_MAX`` 16 and ``COL_WEIGHT_MAX`` 2. Those
+wrappers are for the cell count only, and no testbench runs that
+configuration. Even there both modules stay far above 30,000 cells. Their
+repeated parts (the block extraction, rotators, row accumulators and
+back-substitution of the encoder, the placers of the gearbox) are loops and
+generate blocks inside the modules, not modules of their own. A slice
+registered at both ends would therefore lay out a copy of that code rather
+than the RTL, so no slice of them is set up.
+
+The encoder's rotator and row loops pass slang's default unroll limit of
+4,000, so ``syn/pnr/config.mk`` raises it for ``czf_encoder`` and ``czf_tx``.
+
+The first layout of ``czf_tx_short_plan`` used the shared floorplan and flow
+settings. Every net was routed and the detailed router ended without a
+violation after six iterations (982, 101, 62, 1, 1 and 0), but the hold slack
+at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below,
+as the flow reports them over both corners, with the final slacks of each
+corner from the check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Floorplan (ideal clocks)
+     - 4,048
+     - 82.8
+     - -141.5
+   * - Detailed placement (ideal clocks)
+     - 4,470
+     - 4.4
+     - -120.8
+   * - Clock tree synthesis
+     - 5,097
+     - 68.6
+     - 0.0
+   * - Global routing, after the flow's repair
+     - 5,097
+     - 38.8
+     - 0.7
+   * - Final, ``WC``
+     - 5,097
+     - 68.7
+     - 80.7
+   * - Final, ``BC``
+     - 5,097
+     - 608.7
+     - -15.4
+
+The hold repair after clock tree synthesis starts from 206 violating endpoints
+and clears them with 596 buffers. Every endpoint named in its log is an output
+(``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them
+because the port delays are counted from a virtual clock with 230 ps of
+insertion delay, while this small unit's own clock tree has about 60 ps at
+``BC``, so a path from a flop to an output must take at least 180 ps there.
+The failing path at ``BC`` runs from ``place_q[293]`` to ``plan[164]`` and
+arrives at 164.6 ps. The repair had brought the hold slack to zero with the
+parasitics of placement, and global routing left 0.7 ps, which the parasitics
+of the routed wires took away. The worst setup path at ``WC`` runs from the
+input ``cw[1]`` to ``plan[130]`` through the plan's selection, between the two
+port delays. Global routing used 12.8% of the routing resources without
+overflow, and the whole run took 12 minutes.
+
+The second attempt keeps a hold margin of 40 ps in the flow's repair for this
+unit (``syn/pnr/config.mk``), and it passes. Its figures are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Detailed placement (ideal clocks)
+     - 4,470
+     - 4.4
+     - -120.8
+   * - Clock tree synthesis
+     - 5,972
+     - 16.0
+     - 25.3
+   * - Global routing, after the flow's repair
+     - 5,980
+     - 15.8
+     - 40.4
+   * - Final, ``WC``
+     - 5,980
+     - 41.7
+     - 82.8
+   * - Final, ``BC``
+     - 5,980
+     - 589.2
+     - 26.1
+
+The hold repair after clock tree synthesis starts from 240 endpoints below the
+margin and stops at 25.3 ps with a warning that it cannot reach the margin
+everywhere (``RSZ-0064``). The repair after global routing adds eight more
+buffers. The detailed router took six iterations (1,096, 112, 51, 1, 1 and 0
+violations) and 6 minutes, with a peak of 3.8 GB, and the whole run took 10
+minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
+``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
+output ``plan[154]``. The hold buffers cost the setup slack of the paths from
+input to output, from 68.7 ps in the first attempt to 41.7 ps.
 
 Known limits
 ------------
@@ -566,6 +754,11 @@ Known limits
   ``PNR_UNITS``. Its second run and its figures so far are described above.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
+* No layout covers ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``,
+  ``czf_tx_short_encoder`` or ``czf_tx_gearbox``. Each is far above 30,000
+  cells at the layout size and cannot be cut into a module-level slice (see
+  Transmit side). ``czf_tx_short_plan`` passes but is not yet in
+  ``PNR_UNITS``.
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and

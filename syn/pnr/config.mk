@@ -17,6 +17,25 @@ CZF_LISTS_czf_rx_align = common rx
 CZF_LISTS_czf_hunt_group = common rx
 CZF_FILES_czf_hunt_group = syn/pnr/czf_hunt_group.sv
 
+# Transmit units. Only the short plan is small enough for a layout, and the others
+# are set up for the cell count of the synthesis step.
+CZF_LISTS_czf_tx_short_plan = common tx
+CZF_LISTS_czf_tx_framer = common tx
+CZF_LISTS_czf_encoder = common tx
+CZF_LISTS_czf_tx_short_encoder = common tx
+CZF_LISTS_czf_tx_gearbox = common tx
+CZF_LISTS_czf_tx = common tx
+CZF_LISTS_czf_encoder_small = common tx
+CZF_FILES_czf_encoder_small = syn/pnr/czf_tx_small.sv
+CZF_LISTS_czf_tx_gearbox_small = common tx
+CZF_FILES_czf_tx_gearbox_small = syn/pnr/czf_tx_small.sv
+
+# Raise slang's unroll limit for the encoder, whose rotator and row loops pass the
+# default of 4,000
+CZF_SLANG_ARGS_czf_encoder = --unroll-limit 1000000
+CZF_SLANG_ARGS_czf_tx = --unroll-limit 1000000
+export SYNTH_SLANG_ARGS = $(CZF_SLANG_ARGS_$(CZF_UNIT))
+
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
 
@@ -65,18 +84,20 @@ CZF_DENSITY_czf_rx_align = 0.30
 CZF_UTILIZATION_czf_hunt_group = 30
 CZF_DENSITY_czf_hunt_group = 0.50
 
-# Repair hold to a margin in the receive parts. The port clock carries the insertion delay
-# of WC, about 180 ps more than the clock tree has at BC, so every output from a flop gets
-# hold buffers for BC. The first runs had a worst hold slack of 5.5 ps (czf_rx_check) and
-# 2.4 ps (czf_rx_align) after global routing, and -13.6 ps on errors[6] and -28.5 ps on
-# superframe after detailed routing, so their second runs repair to 60 ps. czf_hunt_group
-# was started with 30 ps, after the first run of czf_rx_check only.
-ifneq ($(filter $(CZF_UNIT),czf_rx_check czf_rx_align),)
-export HOLD_SLACK_MARGIN = 60
+# Repair hold to a margin per unit. The port clock carries the insertion delay of WC, about
+# 120 to 180 ps more than a unit's clock tree has at BC, so every output driven from a flop
+# gets hold buffers for BC, and the repair after clock tree synthesis brings them only to
+# zero with the parasitics of placement. The first runs of czf_rx_check, czf_rx_align and
+# czf_tx_short_plan lost that zero in detailed routing (-13.6, -28.5 and -15.4 ps), so
+# their second runs repair to a margin. czf_hunt_group was started with one.
+CZF_HOLD_MARGIN_czf_rx_check = 60
+CZF_HOLD_MARGIN_czf_rx_align = 60
+CZF_HOLD_MARGIN_czf_hunt_group = 30
+CZF_HOLD_MARGIN_czf_tx_short_plan = 40
+ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
+export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
 endif
-ifeq ($(CZF_UNIT),czf_hunt_group)
-export HOLD_SLACK_MARGIN = 30
-endif
+
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
