@@ -17,8 +17,6 @@ namespace core_tb {
 
 namespace {
 
-constexpr int kLanes = 8;
-constexpr int kZMax = 256;
 constexpr int kLlrWidth = 5;
 constexpr int kWordWidth = 3;
 constexpr int kRowWidth = 4;
@@ -49,6 +47,14 @@ template <std::size_t N>
 int bit_of(const VlWide<N>& source, int bit) {
   return static_cast<int>((source[bit / 32] >> (bit % 32)) & 1u);
 }
+
+template <typename T, typename std::enable_if<std::is_integral<T>::value, int>::type = 0>
+int bit_of(T source, int bit) {
+  return static_cast<int>((static_cast<uint64_t>(source) >> bit) & 1u);
+}
+
+// Random value of a port field
+uint64_t random_bits(czf::Rng& rng, int width) { return width >= 64 ? rng.next() : rng.next() & ((1ull << width) - 1); }
 
 template <std::size_t N>
 void fill_random(VlWide<N>& target, czf::Rng& rng) {
@@ -112,7 +118,8 @@ std::vector<WriteBeat> plan_writes(WritePattern pattern, int nb, czf::Rng& rng) 
 CoreHarness::CoreHarness(VerilatedContext* context, uint64_t seed)
     : top_(new Vczf_core_harness{context}), context_(context), rng_(seed) {
   if (sizeof(top_->obuf_data) * 8 != static_cast<size_t>(kLanes * kZMax)) {
-    throw std::runtime_error("core harness: built for a Z_MAX other than 256");
+    throw std::runtime_error("core harness: built for a core size other than " + std::to_string(kLanes) + " lanes of Z_MAX " +
+                             std::to_string(kZMax));
   }
   top_->clk = 0;
   top_->rst_n = 1;
@@ -131,7 +138,14 @@ int CoreHarness::next_tag() { return tag_counter_++ & kTagMask; }
 bool CoreHarness::res_valid() const { return top_->res_valid; }
 bool CoreHarness::ibuf_free() const { return top_->status_ibuf_free; }
 bool CoreHarness::idle() const { return top_->status_idle; }
-int CoreHarness::code_cycles_per_iter() const { return top_->code_cycles_per_iter; }
+// The reduced build drives the layout top, which has no port for the default code's figure
+int CoreHarness::code_cycles_per_iter() const {
+#ifdef CORE_TB_REDUCED
+  return -1;
+#else
+  return top_->code_cycles_per_iter;
+#endif
+}
 
 std::vector<std::string> CoreHarness::take_errors() {
   std::vector<std::string> taken;
@@ -232,7 +246,7 @@ void CoreHarness::broadcast(const czf::Profile& profile, bool wait) {
   top_->hdr_kb = static_cast<uint8_t>(profile.kb());
   top_->hdr_iter_limit = static_cast<uint8_t>(profile.iter_limit);
   top_->hdr_offset = static_cast<uint8_t>(profile.offset);
-  for (int i = 0; i < 16; i++) {
+  for (int i = 0; i < kMbMax; i++) {
     bool used = i < profile.mb;
     put(top_->hdr_order, i * kRowWidth, kRowWidth, used ? profile.order[i] : below(rng_, 16));
     put(top_->hdr_weight, i * kWeightWidth, kWeightWidth, used ? profile.weight[i] : below(rng_, 64));
@@ -283,24 +297,24 @@ void CoreHarness::randomize_idle_inputs() {
   top_->sched_row = static_cast<uint8_t>(below(rng_, 16));
   top_->sched_index = static_cast<uint8_t>(below(rng_, 32));
   top_->sched_column = static_cast<uint8_t>(below(rng_, 64));
-  top_->sched_shift = static_cast<uint8_t>(below(rng_, 256));
+  top_->sched_shift = static_cast<uint8_t>(random_bits(rng_, kShiftWidth));
   top_->sched_last = static_cast<uint8_t>(below(rng_, 2));
 
   top_->ibuf_wr_valid = 0;
-  top_->ibuf_enable = static_cast<uint8_t>(below(rng_, 256));
-  top_->ibuf_address = static_cast<uint32_t>(rng_.next() & 0xFFFFFF);
+  top_->ibuf_enable = static_cast<uint8_t>(random_bits(rng_, kLanes));
+  top_->ibuf_address = static_cast<uint32_t>(random_bits(rng_, kLanes * kWordWidth));
   fill_random(top_->ibuf_llr, rng_);
   top_->ibuf_commit = 0;
   top_->desc_tag = static_cast<uint8_t>(below(rng_, 32));
   top_->desc_cw_index = static_cast<uint8_t>(below(rng_, 8));
   top_->desc_align_len = static_cast<uint8_t>(below(rng_, 256));
-  top_->desc_z = static_cast<uint16_t>(below(rng_, 512));
+  top_->desc_z = static_cast<uint16_t>(random_bits(rng_, kZWidth));
   top_->desc_nb = static_cast<uint8_t>(below(rng_, 128));
   top_->desc_kb = static_cast<uint8_t>(below(rng_, 128));
 
   top_->res_release = 0;
   top_->obuf_enable = 0;
-  top_->obuf_address = static_cast<uint32_t>(rng_.next() & 0xFFFFFF);
+  top_->obuf_address = static_cast<uint32_t>(random_bits(rng_, kLanes * kWordWidth));
 }
 
 void CoreHarness::sample() {

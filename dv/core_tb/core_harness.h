@@ -10,6 +10,7 @@
 #include <string>
 #include <vector>
 
+#include "core_size.h"
 #include "czf_model.h"
 
 class VerilatedContext;
@@ -22,7 +23,7 @@ enum class ReadPattern { kFast, kScattered };
 
 // One input buffer write cycle, block per lane or -1
 struct WriteBeat {
-  std::array<int, 8> block;
+  std::array<int, kLanes> block;
 };
 
 struct Job {
@@ -91,7 +92,7 @@ class CoreHarness {
 
  private:
   struct ReadSlot {
-    std::array<int, 8> block;
+    std::array<int, kLanes> block;
   };
   enum class ReadPhase { kIdle, kReading, kHolding, kRereading, kReleasing };
 
@@ -134,7 +135,7 @@ class CoreHarness {
   std::unique_ptr<Job> reading_;
   ReadPhase reader_phase_ = ReadPhase::kIdle;
   std::deque<ReadSlot> read_plan_;
-  std::array<int, 8> read_pending_{};
+  std::array<int, kLanes> read_pending_{};
   bool read_in_flight_ = false;
   std::vector<int> hard_seen_;
   std::vector<int> hard_reread_;

@@ -237,6 +237,22 @@ czf::Profile profile_random(czf::Rng& rng) {
   }
 }
 
+czf::Profile profile_smallest(czf::Rng& rng, int iter_limit, int offset) {
+  const int z = 16;
+  const int mb = 4;
+  const int nb = 8;
+  const int kb = nb - mb;
+  Rows rows(mb);
+
+  // Every systematic column in two to four rows, parity part in a random row
+  for (int column = 0; column < kb; column++) place_column(rows, column, 2 + below(rng, 3), z, rng);
+  add_parity(rows, kb, 1 + below(rng, mb - 2), below(rng, z));
+  for (auto& row : rows) shuffle(row, rng);
+  std::vector<int> order = identity_order(mb);
+  shuffle(order, rng);
+  return make_profile(z, nb, iter_limit, offset, order, rows);
+}
+
 int below(czf::Rng& rng, int limit) { return static_cast<int>(rng.next() % static_cast<uint64_t>(limit)); }
 
 czf::Bits random_info(const czf::Profile& profile, czf::Rng& rng) {
@@ -396,23 +412,23 @@ std::vector<long> schedule_layer_starts(const czf::Profile& profile, int iterati
       const int row = profile.order[position];
 
       // Split the layer per lane, keeping list order
-      std::vector<std::vector<int>> lane_columns(8);
+      std::vector<std::vector<int>> lane_columns(kLanes);
       for (int e = 0; e < profile.weight[row]; e++) {
         int column = profile.entry[row][e].column;
-        lane_columns[column % 8].push_back(column);
+        lane_columns[column % kLanes].push_back(column);
       }
       size_t width = 0;
       for (const auto& columns : lane_columns) width = std::max(width, columns.size());
 
       // Issue the first free entry per lane and cycle
-      std::vector<std::vector<int>> issued(8);
-      std::vector<std::vector<bool>> done(8);
-      for (int lane = 0; lane < 8; lane++) done[lane].assign(lane_columns[lane].size(), false);
+      std::vector<std::vector<int>> issued(kLanes);
+      std::vector<std::vector<bool>> done(kLanes);
+      for (int lane = 0; lane < kLanes; lane++) done[lane].assign(lane_columns[lane].size(), false);
       size_t remaining = profile.weight[row];
       long cycle = start;
       long natural_last = start;
       while (remaining > 0) {
-        for (int lane = 0; lane < 8; lane++) {
+        for (int lane = 0; lane < kLanes; lane++) {
           for (size_t i = 0; i < lane_columns[lane].size(); i++) {
             if (done[lane][i] || last_write[lane_columns[lane][i]] > cycle) continue;
             done[lane][i] = true;
@@ -429,7 +445,7 @@ std::vector<long> schedule_layer_starts(const czf::Profile& profile, int iterati
       // Final issue waits so that pass two follows the previous one
       long last = std::max(natural_last, previous_end - 3);
       long pass_two = last + 4;
-      for (int lane = 0; lane < 8; lane++) {
+      for (int lane = 0; lane < kLanes; lane++) {
         for (size_t rank = 0; rank < issued[lane].size(); rank++) last_write[issued[lane][rank]] = pass_two + rank;
       }
       previous_end = pass_two + static_cast<long>(width) - 1;

@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "core_size.h"
 #include "czf_model.h"
 
 namespace core_tb {
@@ -26,6 +27,9 @@ czf::Profile profile_shared_one(czf::Rng& rng, bool shared_first);
 czf::Profile profile_row_weight_32(czf::Rng& rng);
 czf::Profile profile_col_weight_8(czf::Rng& rng);
 czf::Profile profile_random(czf::Rng& rng);
+
+// Smallest code the profile rules allow (Z 16, mb 4, nb 8), random otherwise
+czf::Profile profile_smallest(czf::Rng& rng, int iter_limit, int offset);
 
 // Stimulus
 int below(czf::Rng& rng, int limit);

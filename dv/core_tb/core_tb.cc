@@ -43,19 +43,35 @@ int width_total(const czf::Profile& profile) {
   int total = 0;
   for (int position = 0; position < profile.mb; position++) {
     int row = profile.order[position];
-    std::vector<int> count(8, 0);
-    for (int e = 0; e < profile.weight[row]; e++) count[profile.entry[row][e].column % 8]++;
+    std::vector<int> count(kLanes, 0);
+    for (int e = 0; e < profile.weight[row]; e++) count[profile.entry[row][e].column % kLanes]++;
     total += *std::max_element(count.begin(), count.end());
   }
   return total;
 }
 
+// Base profile of the suite, the default code or, on the reduced core, a fixed code of the smallest size
+czf::Profile base_profile() {
+  if (!kReducedSize) return czf::default_profile();
+  czf::Rng rng(seed_of("seed_reduced_base_profile"));
+  return profile_smallest(rng, 8, 1);
+}
+
+// Second profile for switches, with another Z where the core allows one
+czf::Profile other_profile(czf::Rng& rng) { return kReducedSize ? profile_smallest(rng, 8, 1) : profile_z17_shift16(rng); }
+
+// Z of the codes with one column word, where the unload is a single read
+constexpr int kShortZ = kReducedSize ? 16 : 64;
+
 class Suite {
  public:
   Suite(VerilatedContext* context, bool long_run)
-      : harness_(context, seed_of("seed_core_harness")), long_run_(long_run) {}
+      : harness_(context, seed_of("seed_core_harness")), base_(base_profile()), long_run_(long_run) {}
 
   int run();
+  int run_full();
+  int run_reduced();
+  int finish();
 
  private:
   struct Outcome {
@@ -93,8 +109,10 @@ class Suite {
   void case_reset();
   void case_targets();
   void case_reference_cross_check();
+  void case_smallest_profiles();
 
   CoreHarness harness_;
+  czf::Profile base_;
   bool long_run_;
   int passed_ = 0;
   int failed_ = 0;
@@ -302,7 +320,7 @@ void Suite::case_profile(const std::string& name, const czf::Profile& profile, i
 void Suite::case_all_zero() {
   run_case("all_zero_llr", [&](Outcome& outcome) {
     czf::Rng rng(seed_of("seed_all_zero_llr"));
-    czf::Profile profiles[] = {czf::default_profile(), profile_z17_shift16(rng)};
+    czf::Profile profiles[] = {base_, other_profile(rng)};
     std::vector<Job> all;
     for (const auto& profile : profiles) {
       if (!load(outcome, profile, "all-zero")) return;
@@ -376,8 +394,8 @@ void Suite::case_early_stop_16_layers() {
 // Inputs that stop at each layer position, decoded back to back
 void Suite::case_early_stop() {
   run_case("early_stop_positions", [&](Outcome& outcome) {
-    czf::Profile profile = czf::default_profile();
-    if (!load(outcome, profile, "default")) return;
+    czf::Profile profile = base_;
+    if (!load(outcome, profile, "base")) return;
     czf::Rng rng(seed_of("seed_early_stop_search"));
     const int per_position = long_run_ ? 6 : 2;
     std::vector<std::vector<czf::Llrs>> found(profile.mb);
@@ -436,7 +454,7 @@ void Suite::case_limit_corrected_late() {
     czf::Rng rng(seed_of("seed_corrected_late_search"));
     std::vector<std::string> found_text;
     for (int limit : {1, 2, 8}) {
-      czf::Profile profile = czf::default_profile();
+      czf::Profile profile = base_;
       profile.iter_limit = limit;
       std::vector<czf::Llrs> found;
       for (int attempt = 0; attempt < 1500 && static_cast<int>(found.size()) < (long_run_ ? 6 : 2); attempt++) {
@@ -488,8 +506,8 @@ void Suite::case_limit_corrected_late() {
 
 void Suite::case_limit_uncorrectable() {
   run_case("limit_uncorrectable", [&](Outcome& outcome) {
-    czf::Profile profile = czf::default_profile();
-    if (!load(outcome, profile, "default")) return;
+    czf::Profile profile = base_;
+    if (!load(outcome, profile, "base")) return;
     czf::Rng rng(seed_of("seed_uncorrectable"));
     std::vector<Job> jobs;
     for (int i = 0; i < 4; i++) {
@@ -508,7 +526,7 @@ void Suite::case_limit_uncorrectable() {
 void Suite::case_idle_short_unload() {
   run_case("idle_short_unload", [&](Outcome& outcome) {
     czf::Rng rng(seed_of("seed_idle_short_unload"));
-    czf::Profile profile = profile_shared_all(rng, 64, 8);
+    czf::Profile profile = profile_shared_all(rng, kShortZ, 8);
     if (!load(outcome, profile, "nb 8")) return;
     std::vector<Job> done;
     int idle_after = 0;
@@ -534,7 +552,9 @@ void Suite::case_check_beside_next_decode() {
   run_case("check_beside_next_decode", [&](Outcome& outcome) {
     czf::Rng rng(seed_of("seed_check_beside_next_decode"));
     std::vector<std::string> notes;
-    for (const czf::Profile& profile : {czf::default_profile(), profile_z17_shift16(rng), profile_row_weight_32(rng)}) {
+    std::vector<czf::Profile> profiles = {base_, other_profile(rng)};
+    profiles.push_back(kReducedSize ? profile_shared_all(rng, kShortZ, 8) : profile_row_weight_32(rng));
+    for (const czf::Profile& profile : profiles) {
       if (!load(outcome, profile, "Z " + std::to_string(profile.z))) return;
       std::vector<Job> jobs;
       for (int i = 0; i < 8; i++) {
@@ -563,7 +583,7 @@ void Suite::case_check_short_unload_back_to_back() {
     czf::Rng rng(seed_of("seed_check_short_unload_back_to_back"));
     std::vector<std::string> notes;
     for (int limit : {1, 2}) {
-      czf::Profile profile = profile_shared_all(rng, 64, 8);
+      czf::Profile profile = profile_shared_all(rng, kShortZ, 8);
       profile.iter_limit = limit;
 
       // Find inputs that the model corrects at the limit without a stop
@@ -613,8 +633,8 @@ void Suite::case_switch_after_limit() {
     czf::Rng rng(seed_of("seed_switch_after_limit"));
     std::vector<std::string> notes;
     for (int round = 0; round < 4; round++) {
-      czf::Profile first = profile_shared_all(rng, 64, 8);
-      czf::Profile second = round % 2 ? profile_z17_shift16(rng) : czf::default_profile();
+      czf::Profile first = profile_shared_all(rng, kShortZ, 8);
+      czf::Profile second = round % 2 ? other_profile(rng) : base_;
       if (round >= 2) std::swap(first, second);
       if (!load(outcome, first, "round " + std::to_string(round))) return;
 
@@ -672,8 +692,8 @@ void Suite::case_switch_after_limit() {
 // Output buffer held so a finished codeword must wait to unload
 void Suite::case_output_held() {
   run_case("output_held_full", [&](Outcome& outcome) {
-    czf::Profile profile = czf::default_profile();
-    if (!load(outcome, profile, "default")) return;
+    czf::Profile profile = base_;
+    if (!load(outcome, profile, "base")) return;
     czf::Rng rng(seed_of("seed_output_held"));
     std::vector<Job> jobs;
     for (int i = 0; i < 4; i++) {
@@ -696,15 +716,15 @@ void Suite::case_output_held() {
 void Suite::case_switch_during_unload() {
   run_case("switch_during_unload", [&](Outcome& outcome) {
     czf::Rng rng(seed_of("seed_switch_during_unload"));
-    czf::Profile first = czf::default_profile();
-    czf::Profile second = profile_z17_shift16(rng);
+    czf::Profile first = base_;
+    czf::Profile second = other_profile(rng);
     if (czf::validate(second) != czf::kValid) {
-      outcome.fail("Z=17 profile fails validation");
+      outcome.fail("second profile fails validation");
       return;
     }
     std::vector<std::string> notes;
     for (int round = 0; round < 3; round++) {
-      if (!load(outcome, first, "default")) return;
+      if (!load(outcome, first, "base")) return;
 
       // Round 0 has one codeword, round 1 a second one waiting behind a held result, round 2 only a held result
       std::vector<Job> jobs;
@@ -745,7 +765,8 @@ void Suite::case_switch_during_unload() {
       // The new profile must decode normally afterwards
       run_jobs(outcome, {make_job("after the switch", second, awgn_codeword(second, 3.0, rng), rng)});
     }
-    outcome.detail = "Z=256 codeword unloading or held across a switch to Z=17: ";
+    outcome.detail = "Z=" + std::to_string(first.z) + " codeword unloading or held across a switch to Z=" +
+                     std::to_string(second.z) + ": ";
     for (size_t i = 0; i < notes.size(); i++) outcome.detail += (i ? ", " : "") + notes[i];
   });
 }
@@ -753,7 +774,7 @@ void Suite::case_switch_during_unload() {
 // Reset in mid-codeword, then a codeword in the first cycle the core takes one
 void Suite::case_reset() {
   run_case("reset_mid_codeword", [&](Outcome& outcome) {
-    czf::Profile profile = czf::default_profile();
+    czf::Profile profile = base_;
     czf::Rng rng(seed_of("seed_reset_mid_codeword"));
     int recovered = 0;
     const int rounds = 5;
@@ -762,7 +783,7 @@ void Suite::case_reset() {
       if (round == 4) {
         harness_.load_profile(profile, false);
         harness_.run(profile.weight[profile.order[0]] + 7);
-      } else if (!load(outcome, profile, "default")) {
+      } else if (!load(outcome, profile, "base")) {
         return;
       }
 
@@ -788,7 +809,7 @@ void Suite::case_reset() {
       harness_.step();
       if (harness_.res_valid()) outcome.fail("res_valid high after reset");
       if (!harness_.idle()) outcome.fail("idle low after reset");
-      if (!load(outcome, profile, "default")) return;
+      if (!load(outcome, profile, "base")) return;
       if (!harness_.ibuf_free()) outcome.fail("ibuf_free low after reset and broadcast");
 
       Job job = make_job("after reset", profile, awgn_codeword(profile, 3.0, rng), rng);
@@ -892,7 +913,68 @@ void Suite::case_reference_cross_check() {
   });
 }
 
-int Suite::run() {
+// Random codes of the smallest size, each with its own order, shifts, limit and offset
+void Suite::case_smallest_profiles() {
+  run_case("smallest_random_profiles", [&](Outcome& outcome) {
+    czf::Rng rng(seed_of("seed_smallest_random_profiles"));
+    int count = long_run_ ? 48 : 12;
+    int codewords = 0;
+    for (int p = 0; p < count; p++) {
+      czf::Profile profile = profile_smallest(rng, 1 + below(rng, 16), below(rng, 16));
+      std::string label = "smallest #" + std::to_string(p) + " limit " + std::to_string(profile.iter_limit) + " offset " +
+                          std::to_string(profile.offset);
+      if (!load(outcome, profile, label)) return;
+      std::vector<Job> jobs;
+      for (int i = 0; i < 6; i++) {
+        czf::Llrs llr;
+        if (i % 3 == 0) llr = noise_llrs(profile, rng);
+        else if (i % 3 == 1) llr = awgn_codeword(profile, 1.5 + 0.5 * below(rng, 8), rng);
+        else llr = column_error_codeword(profile, 4, rng);
+        jobs.push_back(make_job(label + " #" + std::to_string(i), profile, llr, rng));
+      }
+      codewords += static_cast<int>(run_jobs(outcome, jobs).size());
+    }
+    outcome.detail = std::to_string(count) + " profiles, " + std::to_string(codewords) + " codewords";
+  });
+}
+
+int Suite::run() { return kReducedSize ? run_reduced() : run_full(); }
+
+// The reduced core takes only Z 16, mb 4 and nb 8, so the default code and the corner
+// profiles of other sizes do not run on it
+int Suite::run_reduced() {
+  std::printf("core: reduced core, %d lanes, Z_MAX %d, nb up to %d, mb up to %d\n", kLanes, kZMax, kNbMax, kMbMax);
+  czf::Rng rng(seed_of("seed_reduced_profiles"));
+  case_profile("smallest_base", base_, 16, true);
+  case_profile("shared_all_columns_nb8", profile_shared_all(rng, kShortZ, 8), 12, true);
+  for (int limit : {1, 16}) {
+    czf::Profile profile = base_;
+    profile.iter_limit = limit;
+    case_profile("iter_limit_" + std::to_string(limit), profile, 8, limit > 1);
+  }
+  for (int offset : {0, 15}) {
+    czf::Profile profile = base_;
+    profile.offset = offset;
+    case_profile("offset_" + std::to_string(offset), profile, 8, false);
+  }
+  case_smallest_profiles();
+  case_all_zero();
+
+  case_early_stop();
+  case_limit_corrected_late();
+  case_limit_uncorrectable();
+  case_idle_short_unload();
+  case_check_beside_next_decode();
+  case_check_short_unload_back_to_back();
+  case_switch_after_limit();
+  case_output_held();
+  case_switch_during_unload();
+  case_reset();
+  case_reference_cross_check();
+  return finish();
+}
+
+int Suite::run_full() {
   czf::Rng rng(seed_of("seed_core_profiles"));
   czf::Profile base = czf::default_profile();
 
@@ -935,7 +1017,10 @@ int Suite::run() {
   case_reset();
   case_targets();
   case_reference_cross_check();
+  return finish();
+}
 
+int Suite::finish() {
   std::printf("core: %d passed, %d failed", passed_, failed_);
   if (expected_ > 0) std::printf(", %d expected failures", expected_);
   std::printf("\n");

@@ -15,7 +15,7 @@ cover_args = $(if $(filter 1,$(COVERAGE)),$(COVER_FLAGS) $(COVER_BINDS_$(1)))
 # Suites of make test that run on the coverage builds, each with its own data folder
 COVER_OUT ?= $(BUILD)/cover
 COVER_DATA = $(COVER_OUT)/data
-COVER_SUITES := core tx framer out stats top-layout top
+COVER_SUITES := core core-reduced tx framer out stats top-layout top
 COVER_MIN ?= 90
 
 # Hold a lock around the full-size top build and run when the machine asks for one
