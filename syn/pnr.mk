@@ -2,6 +2,7 @@
 
 # Units set up for layout, and the units that make pnr lays out and checks
 PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage
+PNR_LAYOUTS += czf_core_reduced czf_core_reduced_shell czf_cnu_stage
 PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3

@@ -26,7 +26,7 @@ test-core:
 	$(CORE_TB_BUILD)/Vcore_tb $(CORE_TB_RUN_FLAGS)
 
 # Reduced core, the layout top of make pnr-czf_core_reduced in the package widths of the
-# layout configuration. Its sizes must match the configuration in syn/pnr/czf_core_reduced.sv.
+# layout configuration. Its sizes must match the configuration in syn/pnr/czf_reduced_pkg.sv.
 CORE_REDUCED_TB_BUILD := $(BUILD)/core_reduced_tb
 CORE_REDUCED_TB_SIZE := -DCORE_TB_REDUCED -DCORE_TB_LANES=2 -DCORE_TB_Z_MAX=16 -DCORE_TB_NB_MAX=8 \
 	-DCORE_TB_MB_MAX=4 -DCORE_TB_Z_WIDTH=7 -DCORE_TB_SHIFT_WIDTH=6
@@ -38,7 +38,7 @@ test-core-reduced:
 	verilator $(CORE_TB_VERILATOR_FLAGS) +define+CZF_LAYOUT --top-module czf_core_reduced \
 		--prefix V$(CORE_TB_TOP) -CFLAGS "$(CORE_TB_CFLAGS) $(CORE_REDUCED_TB_SIZE)" \
 		-Mdir $(CORE_REDUCED_TB_BUILD) -o Vcore_reduced_tb \
-		-f rtl/common.f -f rtl/core.f syn/pnr/czf_core_reduced.sv $(CORE_TB_PROPS) $(call cover_args,core) \
+		-f rtl/common.f -f rtl/core.f syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced.sv $(CORE_TB_PROPS) $(call cover_args,core) \
 		$(abspath $(CORE_TB_SOURCES)) > $(CORE_REDUCED_TB_BUILD)/build.log 2>&1 \
 		|| (tail -n 40 $(CORE_REDUCED_TB_BUILD)/build.log; exit 1)
 	$(CORE_REDUCED_TB_BUILD)/Vcore_reduced_tb $(CORE_TB_RUN_FLAGS)

@@ -12,6 +12,12 @@ CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
 CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
+CZF_LISTS_czf_core_reduced = common core
+CZF_FILES_czf_core_reduced = syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced.sv
+CZF_LISTS_czf_core_reduced_shell = common core
+CZF_FILES_czf_core_reduced_shell = syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced_shell.sv
+CZF_LISTS_czf_cnu_stage = common core
+CZF_FILES_czf_cnu_stage = syn/pnr/czf_cnu_stage.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -53,6 +59,9 @@ CZF_UTILIZATION_czf_qsn_stage = 25
 CZF_DENSITY_czf_qsn_stage = 0.45
 CZF_UTILIZATION_czf_funnel_stage = 25
 CZF_DENSITY_czf_funnel_stage = 0.45
+# Start the check-node slice on the floorplan that let the stage A slice route
+CZF_UTILIZATION_czf_cnu_stage = 25
+CZF_DENSITY_czf_cnu_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -1,27 +1,11 @@
 // Reduced decoder core
 
-// Layout and test top of one whole core in a narrow configuration: two lanes of 16 rows,
-// up to 8 block columns and 4 layers, which is the smallest code the profile rules allow
-// (Z 16, mb 4, nb 8). The scalar fields keep the widths of the package, so this top
-// must be built with CZF_LAYOUT defined, as the flow does.
+// Layout and test top of one whole core in the reduced configuration
 module czf_core_reduced
   import czf_pkg::*;
+  import czf_reduced_pkg::*;
 #(
-    localparam czf_cfg_t CFG = '{
-        NUM_CORES: 1,
-        Z_MAX: 16,
-        LANES: 2,
-        NB_MAX: 8,
-        MB_MAX: 4,
-        ROW_WEIGHT_MAX: 8,
-        COL_WEIGHT_MAX: 4,
-        NUM_PROFILES: CZF_CFG.NUM_PROFILES,
-        LLR_W: CZF_CFG.LLR_W,
-        MSG_W: CZF_CFG.MSG_W,
-        APP_W: CZF_CFG.APP_W,
-        LINE_W: CZF_CFG.LINE_W,
-        TAG_W: CZF_CFG.TAG_W
-    }
+    localparam czf_cfg_t CFG = CZF_CFG_REDUCED
 ) (
     input logic clk,
     input logic rst_n,
