@@ -292,3 +292,59 @@ SYN_RAM_czf_core_check=macro SYN_F_czf_core_check="rtl/common.f rtl/core.f"``)
 is not yet in the list that ``make synth`` runs. ``full/czf_core_unload`` of
 ``make synth``, which now contains the check, has 220.3 ps, on a path from the
 header input ``z``.
+
+Reduced core test
+-----------------
+
+``make test-core-reduced`` runs the core testbench on ``czf_core_reduced``
+(``syn/pnr/czf_core_reduced.sv``), the top that the layout of the reduced core
+uses. It holds one core in the configuration of ``syn/pnr/czf_reduced_pkg.sv``
+and is built with ``CZF_LAYOUT`` defined, so that its header, schedule and
+descriptor fields have the widths of the layout configuration.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Reduced core
+   * - ``LANES``
+     - 2
+   * - ``Z_MAX``
+     - 16
+   * - ``NB_MAX``
+     - 8
+   * - ``MB_MAX``
+     - 4
+   * - ``ROW_WEIGHT_MAX``
+     - 8
+   * - ``COL_WEIGHT_MAX``
+     - 4
+   * - Others
+     - As in the layout configuration
+
+This is the smallest core on which a valid profile can run, because a profile
+needs ``Z`` of at least 16, ``mb`` of at least 4 and ``nb`` of at least
+``2 mb``. Every profile of the run therefore has ``Z`` 16, ``mb`` 4 and ``nb``
+8, and column block ``j`` belongs to lane ``j mod 2`` at address ``j div 2``.
+The testbench takes the core size from the defines in
+``dv/core_tb/core_size.h``, which ``dv/core_tb/tb.mk`` sets for this build, so
+they must be changed together with the package.
+
+The run uses a fixed base code of that size from the named seed
+``seed_reduced_base_profile`` in place of the default code. It runs the cases
+of ``make test-core`` that do not need another size: the base code with the
+schedule timing check, the shared-column code at ``nb`` 8, iteration limits 1
+and 16, offsets 0 and 15, all-zero LLRs, early stops at every position, the
+limit cases with the final check, the check beside the next decode, profile
+switches, a held output, resets and the cross-check against the second decoder.
+``smallest_random_profiles`` adds 300 random codes (2,000 with ``LONG=1``),
+each with its own shifts, processing order, iteration limit and offset, and six
+codewords each. The default-code figures, the AWGN cases of the default code
+and the corner profiles of other sizes (``Z`` 17, row weight 32, column weight
+8, 16 layers) run only in ``make test-core``.
+
+Every codeword is checked against the C++ model as in ``make test-core``: the
+result fields, the final check flag and every systematic hard decision. The
+run has 19 cases and about 1,960 codewords, and it takes about a second after
+a build of about a minute. It also runs in the coverage run as
+``make coverage-core-reduced``.

@@ -115,12 +115,18 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        synthesis step of ``make pnr-czf_profile``)
      - Whole with macros (``make pnr-czf_profile``)
    * - ``czf_core`` (one core)
-     - 368,971 of logic outside the stores, 26,030 for the stage A slice and
-       27,083 for the core control (the synthesis steps of
-       ``make pnr-czf_qsn_stage`` and ``make pnr-czf_core_ctrl``)
+     - 368,971 of logic outside the stores, 26,030 for the stage A slice,
+       27,083 for the core control and 69,357 for the check-node unit between
+       registers (the synthesis steps of ``make pnr-czf_qsn_stage``,
+       ``make pnr-czf_core_ctrl`` and ``make pnr-czf_cnu_stage``, the last with
+       all 64 rows). In the reduced configuration the whole core has 57,836
+       and the core without its datapath 9,760 (the synthesis steps of
+       ``make pnr-czf_core_reduced`` and ``make pnr-czf_core_reduced_shell``).
      - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
-       (``make pnr-czf_qsn_stage``), and ``czf_core_ctrl`` whole
-       (``make pnr-czf_core_ctrl``)
+       (``make pnr-czf_qsn_stage``), ``czf_core_ctrl`` whole
+       (``make pnr-czf_core_ctrl``), 16 rows of the check-node unit between
+       registers (``make pnr-czf_cnu_stage``, 17,915 cells), and the reduced
+       core without its datapath (``make pnr-czf_core_reduced_shell``)
    * - ``czf_output``
      - 41,036
      - None
@@ -221,6 +227,39 @@ after the final report, buffers and tap cells included.
      - 
      - Not run
      - ``make pnr-czf_funnel_stage``
+   * - ``czf_core_reduced``
+     - Whole core, reduced configuration
+     - 57,836 after synthesis, not laid out
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not run, over the cell limit
+     - ``make pnr-czf_core_reduced``
+   * - ``czf_core_reduced_shell``
+     - Core without its datapath, reduced configuration
+     - 9,760 after synthesis
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Waiting for a layout slot
+     - ``make pnr-czf_core_reduced_shell``
+   * - ``czf_cnu_stage``
+     - 16 rows of the check-node unit, layout configuration, 25% utilization
+     - 17,915 after synthesis
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Waiting for a layout slot
+     - ``make pnr-czf_cnu_stage``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -363,6 +402,61 @@ taken. It waits for the stage A run to end, because the two detailed routers
 together need more memory than the build machine can spare beside its other
 jobs.
 
+Reduced core and check-node slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core is also set up for layout in the reduced configuration of
+``syn/pnr/czf_reduced_pkg.sv`` (two lanes, ``Z_MAX`` 16, ``NB_MAX`` 8,
+``MB_MAX`` 4, see Decoder core, Reduced core test), which
+``make test-core-reduced`` runs against the model on the same top. It is the
+smallest core on which a valid profile can run. No store of it has more than
+4,096 bits, so every store stays in flops and these layouts have no macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top
+     - Contents
+     - Cells after synthesis
+   * - ``czf_core_reduced``
+     - ``syn/pnr/czf_core_reduced.sv``
+     - The whole reduced core
+     - 57,836, of them 8,010 flops
+   * - ``czf_core_reduced_shell``
+     - ``syn/pnr/czf_core_reduced_shell.sv``
+     - ``czf_core_sched``, ``czf_core_ctrl`` and ``czf_core_unload`` with
+       ``czf_core_check``, wired as in ``czf_core``, with the datapath side of
+       each of their connections to ``czf_core_dp`` as a port
+     - 9,760, of them 1,422 flops
+   * - ``czf_cnu_stage``
+     - ``syn/pnr/czf_cnu_stage.sv``
+     - 16 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
+       slots per lane) between registers
+     - 17,915, of them 2,597 flops
+
+Even the smallest whole core is about twice the size that one layout here may
+have, and its datapath accounts for about 48,000 of the cells, so
+``czf_core_reduced`` is set up but not laid out. The only submodules of the
+datapath besides its stores are the rotators, which ``czf_qsn_stage`` covers,
+and the check-node unit, so the rest of it cannot be laid out on its own.
+
+The check-node unit at ``Z_MAX`` 64 has 69,357 cells between the same
+registers. That count comes from the synthesis step of
+``make pnr-czf_cnu_stage`` with ``ROWS`` set to 64 in the slice, which also
+needs ``SYNTH_MEMORY_MAX_BITS`` raised to 4608, because Yosys collects the four
+pair registers of 1,152 bits as one memory. Each row of the unit is a check node
+of its own with the same logic at any ``Z_MAX``, so the slice keeps 16 rows. Its
+input registers stand for the B1 registers of ``czf_core_dp``. In the core the
+magnitudes come out of the Q subtraction in the same cycle, so the slice times
+the first compare level without that subtraction in front of it. Its output
+registers stand for the check store and the final check register. It starts
+on the floorplan of the stage A slice (25% and 0.45).
+
+The shell uses the shared floorplan. Its ports towards the datapath take the
+shared port constraints in place of the paths through the datapath, so its
+slacks say nothing about the paths that cross between the two.
+
 Known limits
 ------------
 
@@ -373,6 +467,8 @@ Known limits
   ``PNR_UNITS``. Its second run and its figures so far are described above.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
+* No layout covers ``czf_core`` whole or ``czf_core_dp``, even in the reduced
+  configuration (see Reduced core and check-node slice).
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and

@@ -917,7 +917,7 @@ void Suite::case_reference_cross_check() {
 void Suite::case_smallest_profiles() {
   run_case("smallest_random_profiles", [&](Outcome& outcome) {
     czf::Rng rng(seed_of("seed_smallest_random_profiles"));
-    int count = long_run_ ? 48 : 12;
+    int count = long_run_ ? 2000 : 300;
     int codewords = 0;
     for (int p = 0; p < count; p++) {
       czf::Profile profile = profile_smallest(rng, 1 + below(rng, 16), below(rng, 16));
