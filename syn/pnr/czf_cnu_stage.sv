@@ -81,10 +81,10 @@ module czf_cnu_stage
 
   always_ff @(posedge clk) begin
     first_b1 <= first;
-    slot_b1 <= slot;
-    mag_b1 <= mag;
-    sign_b1 <= sign;
-    hard_b1 <= hard;
+    slot_b1  <= slot;
+    mag_b1   <= mag;
+    sign_b1  <= sign;
+    hard_b1  <= hard;
   end
 
   czf_cnu #(
