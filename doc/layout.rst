@@ -124,8 +124,8 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        ``make pnr-czf_core_reduced`` and ``make pnr-czf_core_reduced_shell``).
      - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
        (``make pnr-czf_qsn_stage``), ``czf_core_ctrl`` whole
-       (``make pnr-czf_core_ctrl``), 16 rows of the check-node unit between
-       registers (``make pnr-czf_cnu_stage``, 17,915 cells), and the reduced
+       (``make pnr-czf_core_ctrl``), 8 rows of the check-node unit between
+       registers (``make pnr-czf_cnu_stage``, 9,210 cells), and the reduced
        core without its datapath (``make pnr-czf_core_reduced_shell``)
    * - ``czf_output``
      - 41,036
@@ -250,8 +250,8 @@ after the final report, buffers and tap cells included.
      - Waiting for a layout slot
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
-     - 16 rows of the check-node unit, layout configuration, 25% utilization
-     - 17,915 after synthesis
+     - 8 rows of the check-node unit, layout configuration, 25% utilization
+     - 9,210 after synthesis
      - 0
      - 
      - 
@@ -431,9 +431,9 @@ smallest core on which a valid profile can run. No store of it has more than
      - 9,760, of them 1,422 flops
    * - ``czf_cnu_stage``
      - ``syn/pnr/czf_cnu_stage.sv``
-     - 16 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
+     - 8 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
        slots per lane) between registers
-     - 17,915, of them 2,597 flops
+     - 9,210, of them 1,317 flops
 
 Even the smallest whole core is about twice the size that one layout here may
 have, and its datapath accounts for about 48,000 of the cells, so
@@ -446,7 +446,7 @@ registers. That count comes from the synthesis step of
 ``make pnr-czf_cnu_stage`` with ``ROWS`` set to 64 in the slice, which also
 needs ``SYNTH_MEMORY_MAX_BITS`` raised to 4608, because Yosys collects the four
 pair registers of 1,152 bits as one memory. Each row of the unit is a check node
-of its own with the same logic at any ``Z_MAX``, so the slice keeps 16 rows. Its
+of its own with the same logic at any ``Z_MAX``, so the slice keeps 8 rows. Its
 input registers stand for the B1 registers of ``czf_core_dp``. In the core the
 magnitudes come out of the Q subtraction in the same cycle, so the slice times
 the first compare level without that subtraction in front of it. Its output

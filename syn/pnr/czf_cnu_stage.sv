@@ -3,14 +3,14 @@
 // Layout slice of the decoder core. The input registers stand for the B1 registers of
 // czf_core_dp, whose Q magnitudes, signs and hard decisions feed the unit, and the output
 // registers stand for the check store and the final check register behind it. Each row
-// of the unit is a check node of its own, so the slice keeps 16 of the rows and every
-// other size of the configuration. The whole unit at Z_MAX 64 is over four times too
-// large for one layout.
+// of the unit is a check node of its own, so the slice keeps 8 of the rows and every
+// other size of the configuration. The whole unit at Z_MAX 64 is over twice too large
+// for one layout.
 module czf_cnu_stage
   import czf_pkg::*;
 #(
     parameter czf_cfg_t CFG = CZF_CFG,
-    parameter int unsigned ROWS = 16,
+    parameter int unsigned ROWS = 8,
     localparam czf_cfg_t SLICE_CFG = '{
         NUM_CORES: CFG.NUM_CORES,
         Z_MAX: ROWS,
