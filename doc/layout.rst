@@ -239,15 +239,16 @@ after the final report, buffers and tap cells included.
      - Not run, over the cell limit
      - ``make pnr-czf_core_reduced``
    * - ``czf_core_reduced_shell``
-     - Core without its datapath, reduced configuration
-     - 9,760 after synthesis
+     - Core without its datapath, reduced configuration, hold margin of
+       40 ps
+     - 11,392 (9,760 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Waiting for a layout slot
+     - 269.2
+     - 84.3
+     - 703.3
+     - 13.6
+     - 0
+     - Pass on the second attempt, every net routed
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
      - 8 rows of the check-node unit, layout configuration, 25% utilization
@@ -457,6 +458,24 @@ The shell uses the shared floorplan. Its ports towards the datapath take the
 shared port constraints in place of the paths through the datapath, so its
 slacks say nothing about the paths that cross between the two.
 
+The first run of the shell routed every net without a router violation, but
+ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
+cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
+repair, which covers both corners, had left 0.1 ps on that path after global
+routing, and the extracted parasitics took the rest. Paths from a flop to an
+output are the tightest hold checks at ``BC``, because the virtual clock of the
+port constraints keeps its 230 ps there while the clock tree of the shell has
+about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
+synthesis and routing on the same placement with a hold margin of 40 ps for
+the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
+buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
+runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
+the rotation of stage I, and its worst hold path at ``BC`` from
+``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
+ends without overflow at 11.0% of the routing resources. The detailed router
+took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
+memory peaked at 4.0 GB.
+
 Known limits
 ------------
 
@@ -468,7 +487,9 @@ Known limits
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
 * No layout covers ``czf_core`` whole or ``czf_core_dp``, even in the reduced
-  configuration (see Reduced core and check-node slice).
+  configuration (see Reduced core and check-node slice). ``czf_core_sched``,
+  ``czf_core_unload`` and ``czf_core_check`` are laid out only in the reduced
+  configuration, in ``czf_core_reduced_shell``.
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and

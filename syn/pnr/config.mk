@@ -68,5 +68,19 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
 
 
+# Second attempt of the reduced core shell. The first ended with -22.4 ps of hold slack
+# at BC on the output res[9], where global routing had left 0.1 ps after the flow's
+# repair. The repair now keeps a hold margin of 40 ps, which covers that change from the
+# parasitics of global routing to the extracted ones.
+CZF_HOLD_MARGIN_czf_core_reduced_shell = 40
+
+# Second attempt of the check-node slice, with the same margin. The first was stopped in
+# detailed routing, because global routing had ended with -0.3 ps of hold slack after
+# the flow's repair.
+CZF_HOLD_MARGIN_czf_cnu_stage = 40
+ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
+export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
+endif
+
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
