@@ -251,15 +251,16 @@ after the final report, buffers and tap cells included.
      - Pass on the second attempt, every net routed
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
-     - 8 rows of the check-node unit, layout configuration, 25% utilization
-     - 9,210 after synthesis
+     - 8 rows of the check-node unit, layout configuration, 25% utilization,
+       hold margin of 40 ps
+     - 11,009 (9,210 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Waiting for a layout slot
+     - 281.6
+     - 97.7
+     - 1,152.9
+     - 14.8
+     - 0
+     - Pass on the second attempt, every net routed
      - ``make pnr-czf_cnu_stage``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
@@ -475,6 +476,18 @@ the rotation of stage I, and its worst hold path at ``BC`` from
 ends without overflow at 11.0% of the routing resources. The detailed router
 took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
 memory peaked at 4.0 GB.
+
+The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
+global routing had ended with -0.3 ps of hold slack after the flow's repair,
+the case that had failed the shell. The second run repeats clock tree synthesis
+and routing on the same placement with the same margin of 40 ps and passes.
+Clock tree synthesis adds 512 hold buffers and global routing 177, and global
+routing ends without overflow at 8.5% of the routing resources. The worst setup
+path at ``WC`` runs from the ``index[22]`` register to its output port, and the
+worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
+the worst figures of the slice are those of its port constraints. The detailed
+router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
+minutes, and its memory peaked at 4.7 GB.
 
 Known limits
 ------------

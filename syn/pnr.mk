@@ -4,7 +4,7 @@
 PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage
 PNR_LAYOUTS += czf_core_reduced czf_core_reduced_shell czf_cnu_stage
 PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
-PNR_UNITS += czf_core_reduced_shell
+PNR_UNITS += czf_core_reduced_shell czf_cnu_stage
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 
