@@ -502,7 +502,8 @@ Known limits
 * No layout covers ``czf_core`` whole or ``czf_core_dp``, even in the reduced
   configuration (see Reduced core and check-node slice). ``czf_core_sched``,
   ``czf_core_unload`` and ``czf_core_check`` are laid out only in the reduced
-  configuration, in ``czf_core_reduced_shell``.
+  configuration, in ``czf_core_reduced_shell``, and ``czf_cnu`` only as a slice
+  of 8 of its 64 rows.
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
