@@ -115,12 +115,18 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        synthesis step of ``make pnr-czf_profile``)
      - Whole with macros (``make pnr-czf_profile``)
    * - ``czf_core`` (one core)
-     - 368,971 of logic outside the stores, 26,030 for the stage A slice and
-       27,083 for the core control (the synthesis steps of
-       ``make pnr-czf_qsn_stage`` and ``make pnr-czf_core_ctrl``)
+     - 368,971 of logic outside the stores, 26,030 for the stage A slice,
+       27,083 for the core control and 69,357 for the check-node unit between
+       registers (the synthesis steps of ``make pnr-czf_qsn_stage``,
+       ``make pnr-czf_core_ctrl`` and ``make pnr-czf_cnu_stage``, the last with
+       all 64 rows). In the reduced configuration the whole core has 57,836
+       and the core without its datapath 9,760 (the synthesis steps of
+       ``make pnr-czf_core_reduced`` and ``make pnr-czf_core_reduced_shell``).
      - One lane of stage A, the QSN at ``Z_MAX`` 64 between registers
-       (``make pnr-czf_qsn_stage``), and ``czf_core_ctrl`` whole
-       (``make pnr-czf_core_ctrl``)
+       (``make pnr-czf_qsn_stage``), ``czf_core_ctrl`` whole
+       (``make pnr-czf_core_ctrl``), 8 rows of the check-node unit between
+       registers (``make pnr-czf_cnu_stage``, 9,210 cells), and the reduced
+       core without its datapath (``make pnr-czf_core_reduced_shell``)
    * - ``czf_output``
      - 41,036
      - None
@@ -289,6 +295,41 @@ after the final report, buffers and tap cells included.
      - 0
      - Pass on the second attempt, every net routed
      - ``make pnr-czf_tx_short_plan``
+   * - ``czf_core_reduced``
+     - Whole core, reduced configuration
+     - 57,836 after synthesis, not laid out
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Not run, over the cell limit
+     - ``make pnr-czf_core_reduced``
+   * - ``czf_core_reduced_shell``
+     - Core without its datapath, reduced configuration, hold margin of
+       40 ps
+     - 11,392 (9,760 after synthesis)
+     - 0
+     - 269.2
+     - 84.3
+     - 703.3
+     - 13.6
+     - 0
+     - Pass on the second attempt, every net routed
+     - ``make pnr-czf_core_reduced_shell``
+   * - ``czf_cnu_stage``
+     - 8 rows of the check-node unit, layout configuration, 25% utilization,
+       hold margin of 40 ps
+     - 11,009 (9,210 after synthesis)
+     - 0
+     - 281.6
+     - 97.7
+     - 1,152.9
+     - 14.8
+     - 0
+     - Pass on the second attempt, every net routed
+     - ``make pnr-czf_cnu_stage``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -452,6 +493,15 @@ and ``CZF_UNIT`` set to the module, for example::
 
 The cell count is taken from ``synth_stat.txt``. Only the short plan is small
 enough for a layout.
+Reduced core and check-node slice
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The core is also set up for layout in the reduced configuration of
+``syn/pnr/czf_reduced_pkg.sv`` (two lanes, ``Z_MAX`` 16, ``NB_MAX`` 8,
+``MB_MAX`` 4, see Decoder core, Reduced core test), which
+``make test-core-reduced`` runs against the model on the same top. It is the
+smallest core on which a valid profile can run. No store of it has more than
+4,096 bits, so every store stays in flops and these layouts have no macro.
 
 .. list-table::
    :header-rows: 1
@@ -743,6 +793,77 @@ minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
 ``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
 output ``plan[154]``. The hold buffers cost the setup slack of the paths from
 input to output, from 68.7 ps in the first attempt to 41.7 ps.
+   * - Unit
+     - Top
+     - Contents
+     - Cells after synthesis
+   * - ``czf_core_reduced``
+     - ``syn/pnr/czf_core_reduced.sv``
+     - The whole reduced core
+     - 57,836, of them 8,010 flops
+   * - ``czf_core_reduced_shell``
+     - ``syn/pnr/czf_core_reduced_shell.sv``
+     - ``czf_core_sched``, ``czf_core_ctrl`` and ``czf_core_unload`` with
+       ``czf_core_check``, wired as in ``czf_core``, with the datapath side of
+       each of their connections to ``czf_core_dp`` as a port
+     - 9,760, of them 1,422 flops
+   * - ``czf_cnu_stage``
+     - ``syn/pnr/czf_cnu_stage.sv``
+     - 8 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
+       slots per lane) between registers
+     - 9,210, of them 1,317 flops
+
+Even the smallest whole core is about twice the size that one layout here may
+have, and its datapath accounts for about 48,000 of the cells, so
+``czf_core_reduced`` is set up but not laid out. The only submodules of the
+datapath besides its stores are the rotators, which ``czf_qsn_stage`` covers,
+and the check-node unit, so the rest of it cannot be laid out on its own.
+
+The check-node unit at ``Z_MAX`` 64 has 69,357 cells between the same
+registers. That count comes from the synthesis step of
+``make pnr-czf_cnu_stage`` with ``ROWS`` set to 64 in the slice, which also
+needs ``SYNTH_MEMORY_MAX_BITS`` raised to 4608, because Yosys collects the four
+pair registers of 1,152 bits as one memory. Each row of the unit is a check node
+of its own with the same logic at any ``Z_MAX``, so the slice keeps 8 rows. Its
+input registers stand for the B1 registers of ``czf_core_dp``. In the core the
+magnitudes come out of the Q subtraction in the same cycle, so the slice times
+the first compare level without that subtraction in front of it. Its output
+registers stand for the check store and the final check register. It starts
+on the floorplan of the stage A slice (25% and 0.45).
+
+The shell uses the shared floorplan. Its ports towards the datapath take the
+shared port constraints in place of the paths through the datapath, so its
+slacks say nothing about the paths that cross between the two.
+
+The first run of the shell routed every net without a router violation, but
+ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
+cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
+repair, which covers both corners, had left 0.1 ps on that path after global
+routing, and the extracted parasitics took the rest. Paths from a flop to an
+output are the tightest hold checks at ``BC``, because the virtual clock of the
+port constraints keeps its 230 ps there while the clock tree of the shell has
+about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
+synthesis and routing on the same placement with a hold margin of 40 ps for
+the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
+buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
+runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
+the rotation of stage I, and its worst hold path at ``BC`` from
+``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
+ends without overflow at 11.0% of the routing resources. The detailed router
+took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
+memory peaked at 4.0 GB.
+
+The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
+global routing had ended with -0.3 ps of hold slack after the flow's repair,
+the case that had failed the shell. The second run repeats clock tree synthesis
+and routing on the same placement with the same margin of 40 ps and passes.
+Clock tree synthesis adds 512 hold buffers and global routing 177, and global
+routing ends without overflow at 8.5% of the routing resources. The worst setup
+path at ``WC`` runs from the ``index[22]`` register to its output port, and the
+worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
+the worst figures of the slice are those of its port constraints. The detailed
+router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
+minutes, and its memory peaked at 4.7 GB.
 
 Known limits
 ------------
@@ -759,6 +880,11 @@ Known limits
   cells at the layout size and cannot be cut into a module-level slice (see
   Transmit side). ``czf_tx_short_plan`` passes but is not yet in
   ``PNR_UNITS``.
+* No layout covers ``czf_core`` whole or ``czf_core_dp``, even in the reduced
+  configuration (see Reduced core and check-node slice). ``czf_core_sched``,
+  ``czf_core_unload`` and ``czf_core_check`` are laid out only in the reduced
+  configuration, in ``czf_core_reduced_shell``, and ``czf_cnu`` only as a slice
+  of 8 of its 64 rows.
 * The hold buffers on the inputs of a unit come from the port constraints,
   which count the minimum input delay from the ideal clock (see Flow
   settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and

@@ -35,6 +35,12 @@ CZF_FILES_czf_tx_gearbox_small = syn/pnr/czf_tx_small.sv
 CZF_SLANG_ARGS_czf_encoder = --unroll-limit 1000000
 CZF_SLANG_ARGS_czf_tx = --unroll-limit 1000000
 export SYNTH_SLANG_ARGS = $(CZF_SLANG_ARGS_$(CZF_UNIT))
+CZF_LISTS_czf_core_reduced = common core
+CZF_FILES_czf_core_reduced = syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced.sv
+CZF_LISTS_czf_core_reduced_shell = common core
+CZF_FILES_czf_core_reduced_shell = syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced_shell.sv
+CZF_LISTS_czf_cnu_stage = common core
+CZF_FILES_czf_cnu_stage = syn/pnr/czf_cnu_stage.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -87,22 +93,27 @@ CZF_DENSITY_czf_hunt_group = 0.50
 # Repair hold to a margin per unit. The port clock carries the insertion delay of WC, about
 # 120 to 180 ps more than a unit's clock tree has at BC, so every output driven from a flop
 # gets hold buffers for BC, and the repair after clock tree synthesis brings them only to
-# zero with the parasitics of placement. The first runs of czf_rx_check, czf_rx_align and
-# czf_tx_short_plan lost that zero in detailed routing (-13.6, -28.5 and -15.4 ps), so
-# their second runs repair to a margin. czf_hunt_group was started with one.
+# zero with the parasitics of placement. The first runs of czf_rx_check, czf_rx_align,
+# czf_tx_short_plan and czf_core_reduced_shell lost that zero in detailed routing (-13.6,
+# -28.5, -15.4 and -22.4 ps), and the first run of czf_cnu_stage ended global routing at
+# -0.3 ps, so their second runs repair to a margin. czf_hunt_group was started with one.
 CZF_HOLD_MARGIN_czf_rx_check = 60
 CZF_HOLD_MARGIN_czf_rx_align = 60
 CZF_HOLD_MARGIN_czf_hunt_group = 30
 CZF_HOLD_MARGIN_czf_tx_short_plan = 40
+CZF_HOLD_MARGIN_czf_core_reduced_shell = 40
+CZF_HOLD_MARGIN_czf_cnu_stage = 40
 ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
 export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
 endif
 
+# Start the check-node slice on the floorplan that let the stage A slice route
+CZF_UTILIZATION_czf_cnu_stage = 25
+CZF_DENSITY_czf_cnu_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
-
 
 # Report slack per corner and unrouted nets after the final report
 export POST_FINAL_REPORT_TCL = $(CZF_ROOT)/syn/pnr/corners.tcl
