@@ -1,13 +1,13 @@
 # Layout with the OpenROAD flow, unit by unit
 
 # Units set up for layout, and the units that make pnr lays out and checks
-PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage
+PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage czf_output
 PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3
 
 # The flow is incremental, so every unit is handed to it on each run. A unit that stops
-# in the flow leaves its reports missing, and the check fails on those.
+# in the flow fails its target, and make pnr stops there without the check.
 PNR_FLOW = env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL $(MAKE) -C $(FLOW_HOME) \
   DESIGN_CONFIG=$(abspath syn/pnr/config.mk) WORK_HOME=$(PNR_WORK) NUM_CORES=$(PNR_CORES)
 
@@ -16,7 +16,7 @@ $(addprefix pnr-,$(PNR_LAYOUTS)): pnr-%:
 	@mkdir -p $(PNR_WORK)
 	@echo "pnr: laying out $*, log in $(PNR_WORK)/$*.log"
 	@$(PNR_FLOW) CZF_UNIT=$* > $(PNR_WORK)/$*.log 2>&1 || \
-	  echo "pnr: the flow stopped on $*, see $(PNR_WORK)/$*.log"
+	  { echo "pnr: the flow stopped on $*, see $(PNR_WORK)/$*.log"; exit 1; }
 
 # Lay out one unit at a time, because each takes several gigabytes
 pnr:
