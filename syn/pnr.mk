@@ -1,7 +1,7 @@
 # Layout with the OpenROAD flow, unit by unit
 
 # Units set up for layout, and the units that make pnr lays out and checks
-PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage czf_output
+PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage czf_output czf_output_half
 PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3

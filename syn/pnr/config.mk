@@ -12,6 +12,8 @@ CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
 CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
+CZF_LISTS_czf_output_half = common out
+CZF_FILES_czf_output_half = syn/pnr/czf_output_half.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -53,6 +55,9 @@ CZF_UTILIZATION_czf_qsn_stage = 25
 CZF_DENSITY_czf_qsn_stage = 0.45
 CZF_UTILIZATION_czf_funnel_stage = 25
 CZF_DENSITY_czf_funnel_stage = 0.45
+# The output cut is made of wide shifters like the stage A slice, which did not route at 40%
+CZF_UTILIZATION_czf_output_half = 25
+CZF_DENSITY_czf_output_half = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
