@@ -30,31 +30,63 @@ the unit is chosen with ``CZF_UNIT``.
        25 C) for every timing report
    * - Floorplan
      - 40% core utilization, square core, 2 um margin, placement density 0.60,
-       except ``czf_qsn_stage`` and ``czf_funnel_stage`` at 25% and 0.45
+       except ``czf_qsn_stage``, ``czf_funnel_stage`` and ``czf_output_half``
+       at 25% and 0.45
    * - Timing repair
-     - The flow's own, except that the repair in ``czf_core_ctrl`` may add
-       buffers up to half its instance count (``syn/pnr/repair.tcl``) and
-       repairs setup to a margin of 20 ps
+     - The flow's own, with its default buffer limit and no setup margin
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
      - ``clk`` at 1875 ps
    * - Ports
      - Input and output delays of 400 ps (maximum) and 50 ps (minimum) on every
-       port except ``clk``, including ``rst_n``
+       port except ``clk``, including ``rst_n``, against the virtual clock
+       ``port_clk`` (1875 ps, 230 ps source latency)
 
 The constraints have no timing exception. The reset is timed like any other
 input, so the recovery and removal checks of the asynchronous resets are part
 of the slacks below.
 
-The port delays are counted from the ideal clock at the ``clk`` port, while the
-flops see the insertion delay of the clock tree (about 230 ps at ``WC`` in
-``czf_core_ctrl``). An input that ends in a flop therefore fails hold after
-clock tree synthesis until the flow's repair adds a chain of buffers to it,
-about ten per input. The flow's repair stops at buffers worth 20% of the
-instances, which is too few for a unit with many such inputs, so the limit is
-raised per unit in ``syn/pnr/config.mk``. On the output side the insertion
-delay comes out of the 1475 ps that a path from a flop to a port may take.
+The port delays stand for the registers on the far side of each port. In a
+chip those registers sit behind a clock tree like the one of the unit, so the
+virtual clock ``port_clk`` carries a source latency of 230 ps, the insertion
+delay that the flow's clock tree gave ``czf_core_ctrl`` at ``WC``. The same
+figure is used for every layout and both corners. With the delays counted from
+the ideal clock instead, every input that ends in a flop needed a chain of
+about ten hold buffers after clock tree synthesis (about a fifth of the cells
+of ``czf_qsn_stage`` and ``czf_core_ctrl``), and every output path lost the
+insertion delay from its 1475 ps.
+
+The clock ``clk`` stays ideal until clock tree synthesis, while ``port_clk``
+has its latency from the start. The slacks of the floorplan and placement
+steps therefore count an input path 230 ps short and an output path 230 ps
+long, and show hold violations of about 140 ps at the outputs that the clock
+tree removes. Only the slacks from clock tree synthesis on compare with the
+final ones.
+
+The clock tree of ``czf_core_ctrl`` (from ``4_cts.odb`` with the placement
+parasitics) has these insertion delays at the flops' clock pins, for a rising
+edge.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Corner
+     - Shortest
+     - Longest
+     - Skew
+   * - ``WC``
+     - 217.0 ps
+     - 276.0 ps
+     - 59.0 ps
+   * - ``BC``
+     - 140.6 ps
+     - 191.5 ps
+     - 50.9 ps
+
+At ``BC`` the virtual clock is therefore 40 to 90 ps later than the unit's own
+flops. This tightens hold at the outputs and eases it at the inputs, and the
+worst hold paths at ``BC`` run to output ports.
 
 RAM macros
 ----------
@@ -122,8 +154,10 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        (``make pnr-czf_qsn_stage``), and ``czf_core_ctrl`` whole
        (``make pnr-czf_core_ctrl``)
    * - ``czf_output``
-     - 41,036
-     - None
+     - 41,036, and 42,513 in the synthesis step of ``make pnr-czf_output``,
+       30,073 with 128-bit lines (the synthesis step of
+       ``make pnr-czf_output_half``)
+     - Whole at half the line width (``make pnr-czf_output_half``)
    * - ``czf_dispatch``
      - 245,748, and 38,080 for one lane funnel between registers (the
        synthesis step of ``make pnr-czf_funnel_stage``)
@@ -141,16 +175,37 @@ behind it, as ``czf_core_dp`` does around each of its eight rotators.
 ``czf_funnel_stage`` (``syn/pnr/czf_funnel_stage.sv``) puts one
 ``czf_rx_funnel`` between a two-beat window register and a register for the
 lane's block, as ``czf_dispatch`` does for each of its eight lanes. Its window
-is shifted in one LLR per cycle, so only 14 inputs need hold buffers. The
-funnel itself has no flops, so 2,889 of its cells are the registers of the
-slice.
+is shifted in one LLR per cycle, because under the earlier port constraints
+every input that ended in a flop needed hold buffers. The funnel itself has no
+flops, so 2,889 of its cells are the registers of the slice.
+
+``czf_output`` has no submodule other than its FIFO, and its pipeline (read
+group assembly, trim, accumulator and FIFO) cannot be cut between registers
+without copying its RTL. Its widths come from the configuration instead. The
+read group and the accumulator follow the line width (``LINE_W``), and the
+assembly of the lane words follows ``Z_MAX`` and the lane count. Halving
+``Z_MAX`` removes only 6,079 cells (measured once with a wrapper that was not
+kept), while halving the line width brings the unit to 30,073 cells. ``czf_output_half`` (``syn/pnr/czf_output_half.sv``)
+therefore lays out ``czf_output`` from its own RTL with 128-bit lines and the
+other settings of the layout configuration. Its registers stay where the
+unit has them: the result and the read data go into registers, and the beats
+leave from the FIFO. The package's ``LINE_COUNT_W`` and ``LINE_OFFSET_W``
+stay those of 256-bit lines, so the cut keeps the sideband of the full unit
+and takes the payload tail modulo 256. It stands for the layout of the unit
+and is not a working 128-bit output unit. The cell counts above come from the
+synthesis step of the flow, which is the ORFS ``synth`` target with the
+``DESIGN_CONFIG`` and ``CZF_UNIT`` of the make target.
 
 Results
 -------
 
 Slacks are in picoseconds, from the extracted parasitics of the final layout
 with propagated clocks. The cell count is the flow's count of standard cells
-after the final report, buffers and tap cells included.
+after the final report, buffers and tap cells included. The layouts of
+``czf_regs``, ``czf_profile`` and ``czf_qsn_stage`` ran under the earlier port
+constraints, with the port delays counted from the ideal clock and no virtual
+clock. They have not been run again with ``port_clk``, so their slacks at the
+ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
 
 .. list-table::
    :header-rows: 1
@@ -167,7 +222,7 @@ after the final report, buffers and tap cells included.
      - Result
      - Target
    * - ``czf_regs``
-     - Whole, layout configuration
+     - Whole, layout configuration, earlier port constraints
      - 12,794 (9,686 after synthesis)
      - 0
      - 260.5
@@ -178,7 +233,7 @@ after the final report, buffers and tap cells included.
      - Pass, every net routed
      - ``make pnr-czf_regs``
    * - ``czf_profile``
-     - Whole, layout configuration, 16 macros
+     - Whole, layout configuration, 16 macros, earlier port constraints
      - 24,074 (17,720 after synthesis, macros included)
      - 16
      - 20.7
@@ -189,7 +244,8 @@ after the final report, buffers and tap cells included.
      - Pass, every net routed
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
-     - One lane of stage A at ``Z_MAX`` 64, 25% utilization
+     - One lane of stage A at ``Z_MAX`` 64, 25% utilization, earlier port
+       constraints
      - 31,756 (26,030 after synthesis)
      - 0
      - 402.6
@@ -201,15 +257,27 @@ after the final report, buffers and tap cells included.
      - ``make pnr-czf_qsn_stage``
    * - ``czf_core_ctrl``
      - Whole, layout configuration
-     - 37,922 after global routing (27,083 after synthesis)
+     - 30,751 after global routing (27,083 after synthesis)
      - 0
      - 
      - 
      - 
      - 
      - 
-     - Not complete, see below
+     - Detailed routing running, see below
      - ``make pnr-czf_core_ctrl``
+   * - ``czf_output_half``
+     - ``czf_output`` with 128-bit lines, otherwise the layout configuration,
+       25% utilization
+     - 30,073 after synthesis, not laid out
+     - 0
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Waiting for a layout slot
+     - ``make pnr-czf_output_half``
    * - ``czf_funnel_stage``
      - One lane funnel of the dispatcher
      - 38,080 after synthesis, not laid out
@@ -313,18 +381,20 @@ rotator, and the worst hold path at ``BC`` runs from the input port
 Core control
 ~~~~~~~~~~~~
 
-The first run of ``czf_core_ctrl`` stopped in clock tree synthesis. Its hold
-repair started from 1,820 violating endpoints, the worst a reset removal check
-at ``unload_desc[8]`` with -202.0 ps. The endpoints named in the repair's log
-are the row registers (``layer_word``, ``layer_shift``, ``layer_edge``) behind
-their input ports. It stopped at the flow's limit of 6,146 buffers with
--75.8 ps left (``RSZ-0060``).
+Two earlier runs of ``czf_core_ctrl`` used the earlier port constraints. The
+first stopped in clock tree synthesis, when its hold repair reached the flow's
+limit of 6,146 buffers with -75.8 ps left (``RSZ-0060``). It had started from
+1,820 violating endpoints, mostly the row registers (``layer_word``,
+``layer_shift``, ``layer_edge``) behind their input ports. The second raised
+the buffer limit to half the instance count and repaired setup to a margin of
+20 ps. Its hold repair added 7,193 buffers, and it ended global routing at
+37,922 cells with +11.7 ps of setup and +17.6 ps of hold slack. It was not
+taken on to detailed routing.
 
-The second run starts from the placement of the first, with the buffer limit
-raised to half the instance count and a setup margin of 20 ps for the flow's
-repair. Without that margin, global routing ended at -1.2 ps on
-``issue_rotation[10]``, so clock tree synthesis and global routing were run
-again with it before detailed routing. The figures of the second run are below.
+The third run is the first with ``port_clk`` and uses the flow's own repair.
+Its figures are below, as the flow reports them over both corners. The slacks
+of the first two steps count the port paths with an ideal ``clk`` (see Flow
+settings).
 
 .. list-table::
    :header-rows: 1
@@ -336,32 +406,32 @@ again with it before detailed routing. The figures of the second run are below.
    * - Floorplan (ideal clocks)
      - 28,673
      - 184.2
-     - 7.2
+     - -143.6
    * - Detailed placement (ideal clocks)
-     - 30,509
-     - 29.0
-     - 35.9
+     - 30,553
+     - 39.7
+     - -121.3
    * - Clock tree synthesis
-     - 37,911
-     - 5.6
-     - 0.0
+     - 30,752
+     - 5.4
+     - 16.6
    * - Global routing, after the flow's repair
-     - 37,922
-     - 11.7
-     - 17.6
+     - 30,751
+     - 4.0
+     - 16.0
 
-The hold repair adds 7,193 buffers, and with the clock tree the cell count
-goes from 30,509 to 37,911 and the utilization from 42% to 50%. Global routing ends without
-overflow, at 22.0% of the routing resources. Its worst setup path runs from
-``c_index[2]`` to the ``issue_valid[0]`` output at ``WC``, and the worst hold
-path from ``row_shift[378]`` to its row register at ``BC``. The paths from
-``c_index`` to the ``issue_valid`` and ``issue_rotation`` outputs take about
-230 ps of clock insertion delay and about 1240 ps from the flop's clock pin
-to the port, against the 1475 ps that the output delay leaves.
-Detailed routing of the second run had not started when these figures were
-taken. It waits for the stage A run to end, because the two detailed routers
-together need more memory than the build machine can spare beside its other
-jobs.
+Clock tree synthesis adds 109 clock buffers, and its repair finds no setup or
+hold violation, so no hold buffer is added. The unit ends clock tree synthesis
+with 7,159 cells fewer than the second run and at 43% utilization instead of
+50%. Global routing ends without overflow, at 18.5% of the routing resources.
+Its repair starts from three setup violations at the ``issue_rotation``
+outputs, the worst -24.3 ps, and clears them by removing one buffer and sizing
+up two cells. The worst setup path is then the path from the input ``z[0]`` to
+the output ``issue_rotation[33]`` at ``WC``, which has no flop and takes
+1071 ps of the 1075 ps that the two port delays leave. The ``z`` input feeds
+the rotation of every slot in every lane, and its input buffer, an inverter and
+two placement buffers take about 430 ps of that. The worst hold path runs from ``unload_desc[2]`` to its output
+port at ``BC``.
 
 Known limits
 ------------
