@@ -256,15 +256,15 @@ ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
      - Pass, every net routed
      - ``make pnr-czf_qsn_stage``
    * - ``czf_core_ctrl``
-     - Whole, layout configuration
-     - 30,751 after global routing (27,083 after synthesis)
+     - Whole, layout configuration, first attempt with ``port_clk``
+     - 30,751 (27,083 after synthesis)
      - 0
-     - 
-     - 
-     - 
-     - 
-     - 
-     - Detailed routing running, see below
+     - 30.7
+     - 54.8
+     - 559.8
+     - -10.4
+     - 0
+     - Fail, hold at ``BC`` on 37 outputs, every net routed
      - ``make pnr-czf_core_ctrl``
    * - ``czf_output_half``
      - ``czf_output`` with 128-bit lines, otherwise the layout configuration,
@@ -419,6 +419,10 @@ settings).
      - 30,751
      - 4.0
      - 16.0
+   * - Final, extracted parasitics
+     - 30,751
+     - 30.7
+     - -10.4
 
 Clock tree synthesis adds 109 clock buffers, and its repair finds no setup or
 hold violation, so no hold buffer is added. The unit ends clock tree synthesis
@@ -431,7 +435,29 @@ the output ``issue_rotation[33]`` at ``WC``, which has no flop and takes
 1071 ps of the 1075 ps that the two port delays leave. The ``z`` input feeds
 the rotation of every slot in every lane, and its input buffer, an inverter and
 two placement buffers take about 430 ps of that. The worst hold path runs from ``unload_desc[2]`` to its output
-port at ``BC``.
+port at ``BC``, with 16.0 ps.
+
+The detailed router took seven iterations (8,818, 991, 768, 12, 1, 1 and 0
+violations) and 59 minutes, and its memory peaked at 9.1 GB. The whole run
+took 81 minutes on a machine shared with other jobs. The final layout passes
+every check except hold at ``BC``, which it misses by up to 10.4 ps at 37
+output ports, the worst ``unload_desc[3]``. These outputs come from a flop
+through an inverter and an output buffer, about 60 ps at ``BC``. With the
+extracted parasitics the clock tree reaches the flops after 102.7 to 131.4 ps
+at ``BC`` and 174.0 to 213.9 ps at ``WC`` (rising edge), 30 to 60 ps sooner
+than the placement estimate at clock tree synthesis. The minimum output delay
+against the 230 ps of ``port_clk`` needs the data at the port at 180 ps, so a
+flop clocked at 109 ps with a 60 ps path misses by 10 ps. The flow repairs
+hold only in clock tree synthesis and global routing, where these outputs had
+16 ps or more. At ``BC`` 158 endpoints of the final layout have less than
+30 ps of hold slack, 136 of them output ports. The worst setup path at ``WC``
+runs from the input ``changed_word[9]`` to the output ``c_write[7]`` with
+30.7 ps, and the worst setup slack at ``BC`` is 559.8 ps.
+
+The second attempt repairs hold to a margin of 40 ps in clock tree synthesis
+and global routing (``HOLD_SLACK_MARGIN``, set for this unit in
+``syn/pnr/config.mk``), which covers the 27 ps that the outputs lost after
+global routing. It starts from the placement of the first attempt.
 
 Known limits
 ------------
