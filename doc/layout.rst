@@ -444,7 +444,7 @@ every check except hold at ``BC``, which it misses by up to 10.4 ps at 37
 output ports, the worst ``unload_desc[3]``. These outputs come from a flop
 through an inverter and an output buffer, about 60 ps at ``BC``. With the
 extracted parasitics the clock tree reaches the flops after 102.7 to 131.4 ps
-at ``BC`` and 174.0 to 213.9 ps at ``WC`` (rising edge), 30 to 60 ps sooner
+at ``BC`` and 174.0 to 213.9 ps at ``WC`` (rising edge), 40 to 60 ps sooner
 than the placement estimate at clock tree synthesis. The minimum output delay
 against the 230 ps of ``port_clk`` needs the data at the port at 180 ps, so a
 flop clocked at 109 ps with a 60 ps path misses by 10 ps. The flow repairs
@@ -462,14 +462,23 @@ global routing. It starts from the placement of the first attempt.
 Known limits
 ------------
 
+* ``czf_core_ctrl`` misses hold at ``BC`` by 10.4 ps on its first attempt with
+  ``port_clk`` and is left out of ``PNR_UNITS``. Its second attempt, with a
+  hold margin of 40 ps, was waiting for a layout slot when this was written
+  (see Core control).
+* ``port_clk`` carries 230 ps of source latency at both corners, the insertion
+  delay of ``czf_core_ctrl`` at ``WC`` as clock tree synthesis estimates it.
+  The routed clock tree of that unit is faster (103 to 131 ps at ``BC``), so at
+  ``BC`` the output hold checks are about 100 ps stricter, and the input hold
+  checks about 100 ps looser, than a clock tree of the same kind on the far
+  side would make them.
+* The layouts of ``czf_regs``, ``czf_profile`` and ``czf_qsn_stage`` ran under
+  the earlier port constraints and have not been run again with ``port_clk``.
+* ``czf_output`` (42,513 cells after the flow's synthesis) is past the size
+  of a layout here. Its cut ``czf_output_half`` (128-bit lines, 30,073 cells
+  after synthesis) was waiting for a layout slot when this was written.
+* ``czf_funnel_stage`` is set up but has not been laid out, and no layout
+  covers ``czf_tx`` or ``czf_rx_framer``.
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
   libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
   two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``czf_core_ctrl`` has not completed a layout, so it is left out of
-  ``PNR_UNITS``. Its second run and its figures so far are described above.
-* ``czf_funnel_stage`` is set up but has not been laid out, and no layout
-  covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
-* The hold buffers on the inputs of a unit come from the port constraints,
-  which count the minimum input delay from the ideal clock (see Flow
-  settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
-  ``czf_core_ctrl`` after clock tree synthesis.

@@ -64,7 +64,7 @@ export CORE_MARGIN = 2
 export PLACE_DENSITY ?= $(or $(CZF_DENSITY_$(CZF_UNIT)),0.60)
 
 # Repair hold past zero where the routed layout takes hold slack from the port paths. In
-# czf_core_ctrl the routed clock tree came out 30 to 60 ps faster than at clock tree
+# czf_core_ctrl the routed clock tree came out 40 to 60 ps faster than at clock tree
 # synthesis, and the flop-to-port paths lost up to 27 ps of hold at BC after global routing.
 CZF_HOLD_MARGIN_czf_core_ctrl = 40
 ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
