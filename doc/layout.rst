@@ -33,7 +33,8 @@ the unit is chosen with ``CZF_UNIT``.
        except ``czf_qsn_stage``, ``czf_funnel_stage`` and ``czf_output_half``
        at 25% and 0.45
    * - Timing repair
-     - The flow's own, with its default buffer limit and no setup margin
+     - The flow's own, with its default buffer limit and no setup margin, and
+       a hold margin of 40 ps in ``czf_core_ctrl`` from its second attempt on
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
@@ -64,29 +65,47 @@ long, and show hold violations of about 140 ps at the outputs that the clock
 tree removes. Only the slacks from clock tree synthesis on compare with the
 final ones.
 
-The clock tree of ``czf_core_ctrl`` (from ``4_cts.odb`` with the placement
-parasitics) has these insertion delays at the flops' clock pins, for a rising
-edge.
+The clock tree of ``czf_core_ctrl`` from its first attempt with ``port_clk``
+(``make pnr-czf_core_ctrl``) has the insertion delays below at the flops'
+clock pins, for a rising edge. The figures after clock tree synthesis were
+read from ``4_cts.odb`` with the placement parasitics, using
+``report_clock_latency``. The final figures come from the extracted
+parasitics, and ``syn/pnr/corners.tcl`` now keeps them for every layout in
+``6_czf_latency_WC.rpt`` and ``6_czf_latency_BC.rpt``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Corner
+   * - Step
+     - Corner
      - Shortest
      - Longest
      - Skew
-   * - ``WC``
+   * - Clock tree synthesis
+     - ``WC``
      - 217.0 ps
      - 276.0 ps
      - 59.0 ps
-   * - ``BC``
+   * - Clock tree synthesis
+     - ``BC``
      - 140.6 ps
      - 191.5 ps
      - 50.9 ps
+   * - Final
+     - ``WC``
+     - 174.0 ps
+     - 213.9 ps
+     - 39.9 ps
+   * - Final
+     - ``BC``
+     - 102.7 ps
+     - 131.4 ps
+     - 28.6 ps
 
 At ``BC`` the virtual clock is therefore 40 to 90 ps later than the unit's own
-flops. This tightens hold at the outputs and eases it at the inputs, and the
-worst hold paths at ``BC`` run to output ports.
+flops at clock tree synthesis, and 100 to 130 ps later in the routed layout.
+This tightens hold at the outputs and eases it at the inputs, and the worst
+hold paths at ``BC`` run to output ports.
 
 RAM macros
 ----------
@@ -114,7 +133,7 @@ After the final report of each layout the flow runs ``syn/pnr/corners.tcl``,
 which writes the worst setup and hold slack of each corner with the extracted
 parasitics, the number of signal nets that have two or more pins and no wire,
 and the number of macros to ``6_czf_corners.rpt``. It also keeps the worst setup
-and hold path of each corner beside it. ``syn/pnr/check.py`` then reads that
+and hold path and the clock insertion delay of each corner beside it. ``syn/pnr/check.py`` then reads that
 file, the router's violation count from ``5_2_route.json`` and the cell count
 from ``6_report.json``. It fails a unit on any of these:
 

@@ -42,3 +42,9 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -scenes $corner -format full_clock_expanded -digits 1 \
     > [file join $::env(REPORTS_DIR) 6_czf_hold_$corner.rpt]
 }
+
+# Keep the clock insertion delay of each corner
+foreach corner $::env(CORNERS) {
+  report_clock_latency -clock clk -scenes $corner -digits 1 \
+    > [file join $::env(REPORTS_DIR) 6_czf_latency_$corner.rpt]
+}
