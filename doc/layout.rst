@@ -295,7 +295,7 @@ ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
      - 
      - 
      - 
-     - Waiting for a layout slot
+     - Not run, queued for a layout slot
      - ``make pnr-czf_output_half``
    * - ``czf_funnel_stage``
      - One lane funnel of the dispatcher
@@ -476,14 +476,39 @@ runs from the input ``changed_word[9]`` to the output ``c_write[7]`` with
 The second attempt repairs hold to a margin of 40 ps in clock tree synthesis
 and global routing (``HOLD_SLACK_MARGIN``, set for this unit in
 ``syn/pnr/config.mk``), which covers the 27 ps that the outputs lost after
-global routing. It starts from the placement of the first attempt.
+global routing. It starts from the placement of the first attempt, and its
+figures so far are below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cells
+     - Setup slack
+     - Hold slack
+   * - Clock tree synthesis
+     - 30,983
+     - 5.4
+     - 40.0
+   * - Global routing, after the flow's repair
+     - 31,101
+     - 4.0
+     - 39.9
+
+The hold repair of clock tree synthesis adds 231 buffers for 197 endpoints
+below the margin, and that of global routing 119 buffers for 85 more. Global
+routing again ends without overflow, at 18.5% of the routing resources, and
+its setup repair is the same as in the first attempt. The layout slot for this
+attempt came free at 05:40 UTC, and its detailed routing was still running
+when this was written, so it has no final figures and no check result yet.
 
 Known limits
 ------------
 
 * ``czf_core_ctrl`` misses hold at ``BC`` by 10.4 ps on its first attempt with
   ``port_clk`` and is left out of ``PNR_UNITS``. Its second attempt, with a
-  hold margin of 40 ps, was waiting for a layout slot when this was written
+  hold margin of 40 ps, ended global routing with +4.0 ps of setup and
+  +39.9 ps of hold slack and was in detailed routing when this was written
   (see Core control).
 * ``port_clk`` carries 230 ps of source latency at both corners, the insertion
   delay of ``czf_core_ctrl`` at ``WC`` as clock tree synthesis estimates it.
@@ -495,7 +520,8 @@ Known limits
   the earlier port constraints and have not been run again with ``port_clk``.
 * ``czf_output`` (42,513 cells after the flow's synthesis) is past the size
   of a layout here. Its cut ``czf_output_half`` (128-bit lines, 30,073 cells
-  after synthesis) was waiting for a layout slot when this was written.
+  after synthesis) has not been laid out. It is queued behind the second
+  attempt of ``czf_core_ctrl`` in the same layout slot.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
   covers ``czf_tx`` or ``czf_rx_framer``.
 * The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
