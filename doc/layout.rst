@@ -174,7 +174,7 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        (``make pnr-czf_core_ctrl``)
    * - ``czf_output``
      - 41,036, and 42,513 in the synthesis step of ``make pnr-czf_output``,
-       30,073 with 128-bit lines (the synthesis step of
+       33,301 with 128-bit lines (the synthesis step of
        ``make pnr-czf_output_half``)
      - Whole at half the line width (``make pnr-czf_output_half``)
    * - ``czf_dispatch``
@@ -203,8 +203,9 @@ group assembly, trim, accumulator and FIFO) cannot be cut between registers
 without copying its RTL. Its widths come from the configuration instead. The
 read group and the accumulator follow the line width (``LINE_W``), and the
 assembly of the lane words follows ``Z_MAX`` and the lane count. Halving
-``Z_MAX`` removes only 6,079 cells (measured once with a wrapper that was not
-kept), while halving the line width brings the unit to 30,073 cells. ``czf_output_half`` (``syn/pnr/czf_output_half.sv``)
+``Z_MAX`` removes only 6,079 cells, while halving the line width removes
+12,440 (both measured once, with a wrapper that was not kept and one thread,
+as 36,434 and 30,073 cells). ``czf_output_half`` (``syn/pnr/czf_output_half.sv``)
 therefore lays out ``czf_output`` from its own RTL with 128-bit lines and the
 other settings of the layout configuration. Its registers stay where the
 unit has them: the result and the read data go into registers, and the beats
@@ -213,7 +214,9 @@ stay those of 256-bit lines, so the cut keeps the sideband of the full unit
 and takes the payload tail modulo 256. It stands for the layout of the unit
 and is not a working 128-bit output unit. The cell counts above come from the
 synthesis step of the flow, which is the ORFS ``synth`` target with the
-``DESIGN_CONFIG`` and ``CZF_UNIT`` of the make target.
+``DESIGN_CONFIG`` and ``CZF_UNIT`` of the make target. The count of that step
+is not exactly repeatable: the kept wrapper, with the same logic as the
+throwaway one, came out at 33,301 cells in a run with two threads.
 
 Results
 -------
@@ -288,7 +291,7 @@ ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
    * - ``czf_output_half``
      - ``czf_output`` with 128-bit lines, otherwise the layout configuration,
        25% utilization
-     - 30,073 after synthesis, not laid out
+     - 33,301 after synthesis, not laid out
      - 0
      - 
      - 
@@ -519,7 +522,7 @@ Known limits
 * The layouts of ``czf_regs``, ``czf_profile`` and ``czf_qsn_stage`` ran under
   the earlier port constraints and have not been run again with ``port_clk``.
 * ``czf_output`` (42,513 cells after the flow's synthesis) is past the size
-  of a layout here. Its cut ``czf_output_half`` (128-bit lines, 30,073 cells
+  of a layout here. Its cut ``czf_output_half`` (128-bit lines, 33,301 cells
   after synthesis) has not been laid out. It is queued behind the second
   attempt of ``czf_core_ctrl`` in the same layout slot.
 * ``czf_funnel_stage`` is set up but has not been laid out, and no layout
