@@ -202,10 +202,10 @@ flops, so 2,889 of its cells are the registers of the slice.
 group assembly, trim, accumulator and FIFO) cannot be cut between registers
 without copying its RTL. Its widths come from the configuration instead. The
 read group and the accumulator follow the line width (``LINE_W``), and the
-assembly of the lane words follows ``Z_MAX`` and the lane count. Halving
-``Z_MAX`` removes only 6,079 cells, while halving the line width removes
-12,440 (both measured once, with a wrapper that was not kept and one thread,
-as 36,434 and 30,073 cells). ``czf_output_half`` (``syn/pnr/czf_output_half.sv``)
+assembly of the lane words follows ``Z_MAX`` and the lane count. With a
+wrapper that was not kept, run once with one thread, halving ``Z_MAX`` gave
+36,434 cells and halving the line width 30,073, against 42,513 for the whole
+unit. ``czf_output_half`` (``syn/pnr/czf_output_half.sv``)
 therefore lays out ``czf_output`` from its own RTL with 128-bit lines and the
 other settings of the layout configuration. Its registers stay where the
 unit has them: the result and the read data go into registers, and the beats
