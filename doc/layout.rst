@@ -319,7 +319,8 @@ reset's worst removal check at ``BC`` has 33.6 ps.
 The detailed router took four iterations (2,504, 171, 72 and 0 violations) and
 96 minutes on a machine shared with other jobs.
 
-The first run of ``czf_profile`` was stopped after detailed placement with
+Both runs of ``czf_profile`` used the earlier port constraints. The first run of
+``czf_profile`` was stopped after detailed placement with
 23,730 standard cells besides its 16 macros. The second run went on through
 clock tree synthesis and global routing without an error, so that stop did not
 come back and the layout passed. Its figures before detailed routing are below
@@ -359,7 +360,9 @@ runs from ``u_switch.first_read`` to ``u_switch.tag_first``.
 Stage A slice
 ~~~~~~~~~~~~~
 
-The first run of ``czf_qsn_stage`` used the shared floorplan (40% and 0.60) and
+Both runs of ``czf_qsn_stage`` used the earlier port constraints, so its hold
+buffers below come from inputs counted against the ideal clock. The first run
+of ``czf_qsn_stage`` used the shared floorplan (40% and 0.60) and
 was stopped after the first iteration of the detailed router with 15,021
 violations left. The second run uses 25% utilization and a placement density
 of 0.45. Its figures before detailed routing are below, as the flow reports
