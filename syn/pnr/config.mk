@@ -41,6 +41,8 @@ CZF_LISTS_czf_core_reduced_shell = common core
 CZF_FILES_czf_core_reduced_shell = syn/pnr/czf_reduced_pkg.sv syn/pnr/czf_core_reduced_shell.sv
 CZF_LISTS_czf_cnu_stage = common core
 CZF_FILES_czf_cnu_stage = syn/pnr/czf_cnu_stage.sv
+CZF_LISTS_czf_output_half = common out
+CZF_FILES_czf_output_half = syn/pnr/czf_output_half.sv
 
 # Expand the file lists, which name files from the repository root
 czf_list = $(if $(1),$(addprefix $(CZF_ROOT)/,$(shell cat $(CZF_ROOT)/rtl/$(1).f)))
@@ -90,6 +92,13 @@ CZF_DENSITY_czf_rx_align = 0.30
 CZF_UTILIZATION_czf_hunt_group = 30
 CZF_DENSITY_czf_hunt_group = 0.50
 
+# The check-node slice and the output cut are wide shifters like the stage A slice, which
+# did not route at 40%
+CZF_UTILIZATION_czf_cnu_stage = 25
+CZF_DENSITY_czf_cnu_stage = 0.45
+CZF_UTILIZATION_czf_output_half = 25
+CZF_DENSITY_czf_output_half = 0.45
+
 # Repair hold to a margin per unit. The port clock carries the insertion delay of WC, about
 # 120 to 180 ps more than a unit's clock tree has at BC, so every output driven from a flop
 # gets hold buffers for BC, and the repair after clock tree synthesis brings them only to
@@ -97,6 +106,9 @@ CZF_DENSITY_czf_hunt_group = 0.50
 # czf_tx_short_plan and czf_core_reduced_shell lost that zero in detailed routing (-13.6,
 # -28.5, -15.4 and -22.4 ps), and the first run of czf_cnu_stage ended global routing at
 # -0.3 ps, so their second runs repair to a margin. czf_hunt_group was started with one.
+# In czf_core_ctrl the routed clock tree came out 40 to 60 ps faster than at clock tree
+# synthesis, and the flop-to-port paths lost up to 27 ps of hold at BC after global routing.
+CZF_HOLD_MARGIN_czf_core_ctrl = 40
 CZF_HOLD_MARGIN_czf_rx_check = 60
 CZF_HOLD_MARGIN_czf_rx_align = 60
 CZF_HOLD_MARGIN_czf_hunt_group = 30
@@ -107,9 +119,6 @@ ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
 export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
 endif
 
-# Start the check-node slice on the floorplan that let the stage A slice route
-CZF_UTILIZATION_czf_cnu_stage = 25
-CZF_DENSITY_czf_cnu_stage = 0.45
 export CORE_UTILIZATION ?= $(or $(CZF_UTILIZATION_$(CZF_UNIT)),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
