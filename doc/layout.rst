@@ -617,27 +617,6 @@ its setup repair is the same as in the first attempt. The layout slot for this
 attempt came free at 05:40 UTC, and its detailed routing was still running
 when this was written, so it has no final figures and no check result yet.
 
-Receive parts
-~~~~~~~~~~~~~
-
-Neither receive unit fits one layout, so the receive side is laid out by its
-parts in the layout configuration. A part is laid out whole, at a reduced size
-where its width comes from the configuration or a parameter, or as a slice of
-repeated lane logic registered at both ends, and a reduced size that is laid
-out is also run by a testbench against the reference model. The cuts and their
-sizes after the synthesis step of each make target are below.
-Transmit side
-~~~~~~~~~~~~~
-
-The transmit modules were counted at the layout size with the synthesis step
-of the flow, one module at a time. You run it with the flow's ``synth`` target
-and ``CZF_UNIT`` set to the module, for example::
-
-   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
-     WORK_HOME=$PWD/build/synth CZF_UNIT=czf_tx_gearbox synth
-
-The cell count is taken from ``synth_stat.txt``. Only the short plan is small
-enough for a layout.
 Reduced core and check-node slice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -647,6 +626,91 @@ The core is also set up for layout in the reduced configuration of
 ``make test-core-reduced`` runs against the model on the same top. It is the
 smallest core on which a valid profile can run. No store of it has more than
 4,096 bits, so every store stays in flops and these layouts have no macro.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Top
+     - Contents
+     - Cells after synthesis
+   * - ``czf_core_reduced``
+     - ``syn/pnr/czf_core_reduced.sv``
+     - The whole reduced core
+     - 57,836, of them 8,010 flops
+   * - ``czf_core_reduced_shell``
+     - ``syn/pnr/czf_core_reduced_shell.sv``
+     - ``czf_core_sched``, ``czf_core_ctrl`` and ``czf_core_unload`` with
+       ``czf_core_check``, wired as in ``czf_core``, with the datapath side of
+       each of their connections to ``czf_core_dp`` as a port
+     - 9,760, of them 1,422 flops
+   * - ``czf_cnu_stage``
+     - ``syn/pnr/czf_cnu_stage.sv``
+     - 8 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
+       slots per lane) between registers
+     - 9,210, of them 1,317 flops
+
+Even the smallest whole core is about twice the size that one layout here may
+have, and its datapath accounts for about 48,000 of the cells, so
+``czf_core_reduced`` is set up but not laid out. The only submodules of the
+datapath besides its stores are the rotators, which ``czf_qsn_stage`` covers,
+and the check-node unit, so the rest of it cannot be laid out on its own.
+
+The check-node unit at ``Z_MAX`` 64 has 69,357 cells between the same
+registers. That count comes from the synthesis step of
+``make pnr-czf_cnu_stage`` with ``ROWS`` set to 64 in the slice, which also
+needs ``SYNTH_MEMORY_MAX_BITS`` raised to 4608, because Yosys collects the four
+pair registers of 1,152 bits as one memory. Each row of the unit is a check node
+of its own with the same logic at any ``Z_MAX``, so the slice keeps 8 rows. Its
+input registers stand for the B1 registers of ``czf_core_dp``. In the core the
+magnitudes come out of the Q subtraction in the same cycle, so the slice times
+the first compare level without that subtraction in front of it. Its output
+registers stand for the check store and the final check register. It starts
+on the floorplan of the stage A slice (25% and 0.45).
+
+The shell uses the shared floorplan. Its ports towards the datapath take the
+shared port constraints in place of the paths through the datapath, so its
+slacks say nothing about the paths that cross between the two.
+
+The first run of the shell routed every net without a router violation, but
+ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
+cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
+repair, which covers both corners, had left 0.1 ps on that path after global
+routing, and the extracted parasitics took the rest. Paths from a flop to an
+output are the tightest hold checks at ``BC``, because the virtual clock of the
+port constraints keeps its 230 ps there while the clock tree of the shell has
+about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
+synthesis and routing on the same placement with a hold margin of 40 ps for
+the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
+buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
+runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
+the rotation of stage I, and its worst hold path at ``BC`` from
+``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
+ends without overflow at 11.0% of the routing resources. The detailed router
+took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
+memory peaked at 4.0 GB.
+
+The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
+global routing had ended with -0.3 ps of hold slack after the flow's repair,
+the case that had failed the shell. The second run repeats clock tree synthesis
+and routing on the same placement with the same margin of 40 ps and passes.
+Clock tree synthesis adds 512 hold buffers and global routing 177, and global
+routing ends without overflow at 8.5% of the routing resources. The worst setup
+path at ``WC`` runs from the ``index[22]`` register to its output port, and the
+worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
+the worst figures of the slice are those of its port constraints. The detailed
+router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
+minutes, and its memory peaked at 4.7 GB.
+
+Receive parts
+~~~~~~~~~~~~~
+
+Neither receive unit fits one layout, so the receive side is laid out by its
+parts in the layout configuration. A part is laid out whole, at a reduced size
+where its width comes from the configuration or a parameter, or as a slice of
+repeated lane logic registered at both ends, and a reduced size that is laid
+out is also run by a testbench against the reference model. The cuts and their
+sizes after the synthesis step of each make target are below.
 
 .. list-table::
    :header-rows: 1
@@ -774,6 +838,23 @@ Two receive modules cannot be cut in any of these ways into a layout of about
 
 ``czf_rx_funnel`` is also in ``czf_funnel_stage``, at the dispatcher's
 parameters.
+
+Transmit side
+~~~~~~~~~~~~~
+
+The transmit modules were counted at the layout size with the synthesis step
+of the flow, one module at a time. You run it with the flow's ``synth`` target
+and ``CZF_UNIT`` set to the module, for example::
+
+   make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/pnr/config.mk \
+     WORK_HOME=$PWD/build/synth CZF_UNIT=czf_tx_gearbox synth
+
+The cell count is taken from ``synth_stat.txt``. Only the short plan is small
+enough for a layout.
+
+.. list-table::
+   :header-rows: 1
+
    * - Module
      - Configuration
      - Cells after synthesis
@@ -938,127 +1019,40 @@ minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
 ``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
 output ``plan[154]``. The hold buffers cost the setup slack of the paths from
 input to output, from 68.7 ps in the first attempt to 41.7 ps.
-   * - Unit
-     - Top
-     - Contents
-     - Cells after synthesis
-   * - ``czf_core_reduced``
-     - ``syn/pnr/czf_core_reduced.sv``
-     - The whole reduced core
-     - 57,836, of them 8,010 flops
-   * - ``czf_core_reduced_shell``
-     - ``syn/pnr/czf_core_reduced_shell.sv``
-     - ``czf_core_sched``, ``czf_core_ctrl`` and ``czf_core_unload`` with
-       ``czf_core_check``, wired as in ``czf_core``, with the datapath side of
-       each of their connections to ``czf_core_dp`` as a port
-     - 9,760, of them 1,422 flops
-   * - ``czf_cnu_stage``
-     - ``syn/pnr/czf_cnu_stage.sv``
-     - 8 rows of ``czf_cnu`` in the layout configuration (eight lanes, eight
-       slots per lane) between registers
-     - 9,210, of them 1,317 flops
-
-Even the smallest whole core is about twice the size that one layout here may
-have, and its datapath accounts for about 48,000 of the cells, so
-``czf_core_reduced`` is set up but not laid out. The only submodules of the
-datapath besides its stores are the rotators, which ``czf_qsn_stage`` covers,
-and the check-node unit, so the rest of it cannot be laid out on its own.
-
-The check-node unit at ``Z_MAX`` 64 has 69,357 cells between the same
-registers. That count comes from the synthesis step of
-``make pnr-czf_cnu_stage`` with ``ROWS`` set to 64 in the slice, which also
-needs ``SYNTH_MEMORY_MAX_BITS`` raised to 4608, because Yosys collects the four
-pair registers of 1,152 bits as one memory. Each row of the unit is a check node
-of its own with the same logic at any ``Z_MAX``, so the slice keeps 8 rows. Its
-input registers stand for the B1 registers of ``czf_core_dp``. In the core the
-magnitudes come out of the Q subtraction in the same cycle, so the slice times
-the first compare level without that subtraction in front of it. Its output
-registers stand for the check store and the final check register. It starts
-on the floorplan of the stage A slice (25% and 0.45).
-
-The shell uses the shared floorplan. Its ports towards the datapath take the
-shared port constraints in place of the paths through the datapath, so its
-slacks say nothing about the paths that cross between the two.
-
-The first run of the shell routed every net without a router violation, but
-ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
-cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
-repair, which covers both corners, had left 0.1 ps on that path after global
-routing, and the extracted parasitics took the rest. Paths from a flop to an
-output are the tightest hold checks at ``BC``, because the virtual clock of the
-port constraints keeps its 230 ps there while the clock tree of the shell has
-about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
-synthesis and routing on the same placement with a hold margin of 40 ps for
-the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
-buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
-runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
-the rotation of stage I, and its worst hold path at ``BC`` from
-``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
-ends without overflow at 11.0% of the routing resources. The detailed router
-took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
-memory peaked at 4.0 GB.
-
-The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
-global routing had ended with -0.3 ps of hold slack after the flow's repair,
-the case that had failed the shell. The second run repeats clock tree synthesis
-and routing on the same placement with the same margin of 40 ps and passes.
-Clock tree synthesis adds 512 hold buffers and global routing 177, and global
-routing ends without overflow at 8.5% of the routing resources. The worst setup
-path at ``WC`` runs from the ``index[22]`` register to its output port, and the
-worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
-the worst figures of the slice are those of its port constraints. The detailed
-router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
-minutes, and its memory peaked at 4.7 GB.
 
 Known limits
 ------------
 
-* ``czf_core_ctrl`` misses hold at ``BC`` by 10.4 ps on its first attempt with
-  ``port_clk`` and is left out of ``PNR_UNITS``. Its second attempt, with a
-  hold margin of 40 ps, ended global routing with +4.0 ps of setup and
-  +39.9 ps of hold slack and was in detailed routing when this was written
-  (see Core control).
+* These modules are in no passing layout: ``czf_top``, ``czf_core``,
+  ``czf_core_dp``, ``czf_output``, ``czf_dispatch``, ``czf_rx_framer``,
+  ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``, ``czf_tx_short_encoder``
+  and ``czf_tx_gearbox``. Each is far past the size of one layout here, even
+  at the smallest configuration its testbench can run, and its logic is not a
+  set of submodules that can be laid out between registers. ``czf_top`` only
+  connects the units. ``czf_core_ctrl`` passes only inside
+  ``czf_core_reduced_shell`` until its own layout passes.
+* ``czf_core_sched``, ``czf_core_unload`` and ``czf_core_check`` are laid out
+  only in the reduced configuration, ``czf_cnu`` only as 8 of its 64 rows,
+  ``czf_hunt`` only as a group of 8 start positions, and ``czf_rx_funnel``
+  only inside ``czf_rx_check`` (512 to 128 sign bits).
+* ``czf_output_half`` lays out ``czf_output`` with 128-bit lines, a
+  configuration that no testbench runs, and it has not been laid out.
+  ``czf_funnel_stage`` is set up and has not been laid out either.
 * ``port_clk`` carries 230 ps of source latency at both corners, the insertion
   delay of ``czf_core_ctrl`` at ``WC`` as clock tree synthesis estimates it.
-  The routed clock tree of that unit is faster (103 to 131 ps at ``BC``), so at
-  ``BC`` the output hold checks are about 100 ps stricter, and the input hold
-  checks about 100 ps looser, than a clock tree of the same kind on the far
-  side would make them.
+  The routed clock trees are faster (103 to 131 ps at ``BC`` in
+  ``czf_core_ctrl``), so at ``BC`` the output hold checks are about 100 ps
+  stricter, and the input hold checks about 100 ps looser, than a clock tree
+  of the same kind on the far side would make them. This is why most layouts
+  repair hold to a margin and why their outputs carry hold buffers that such a
+  chip would not need.
 * The layouts of ``czf_regs``, ``czf_profile`` and ``czf_qsn_stage`` ran under
-  the earlier port constraints and have not been run again with ``port_clk``.
-* ``czf_output`` (42,513 cells after the flow's synthesis) is past the size
-  of a layout here. Its cut ``czf_output_half`` (128-bit lines, 33,301 cells
-  after synthesis) has not been laid out. It is queued behind the second
-  attempt of ``czf_core_ctrl`` in the same layout slot.
-* ``czf_funnel_stage`` is set up but has not been laid out, and no layout
-  covers ``czf_tx`` or ``czf_rx_framer``.
-* The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
-  libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
-  two corners. The slacks at ``BC`` are taken as the flow reports them.
-* ``czf_core_ctrl`` has not completed a layout, so it is left out of
-  ``PNR_UNITS``. Its second run and its figures so far are described above.
-* ``czf_funnel_stage`` is set up but has not been laid out, and no layout
-  covers ``czf_output``, ``czf_tx`` or ``czf_rx_framer``.
-* No layout covers ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``,
-  ``czf_tx_short_encoder`` or ``czf_tx_gearbox``. Each is far above 30,000
-  cells at the layout size and cannot be cut into a module-level slice (see
-  Transmit side). ``czf_tx_short_plan`` passes but is not yet in
-  ``PNR_UNITS``.
-* No layout covers ``czf_core`` whole or ``czf_core_dp``, even in the reduced
-  configuration (see Reduced core and check-node slice). ``czf_core_sched``,
-  ``czf_core_unload`` and ``czf_core_check`` are laid out only in the reduced
-  configuration, in ``czf_core_reduced_shell``, and ``czf_cnu`` only as a slice
-  of 8 of its 64 rows.
-* The hold buffers on the inputs of a unit come from the port constraints,
-  which count the minimum input delay from the ideal clock (see Flow
-  settings). They make up about a fifth of the cells of ``czf_qsn_stage`` and
-  ``czf_core_ctrl`` after clock tree synthesis.
-* No layout covers ``czf_rx_framer`` or ``czf_dispatch``, because neither can
-  be cut into a layout of about 30,000 cells (see Receive parts).
-* The hold margin of the receive parts makes up for the port clock, which
-  carries the clock insertion delay of ``WC`` at ``BC`` as well. Their outputs
-  from flops carry hold buffers that a chip with the same clock tree on both
-  sides of a port would not need.
+  the earlier port constraints (delays from the ideal clock) and have not run
+  again with ``port_clk``, so ``make pnr`` has not been run as a whole with the
+  current constraints.
 * ``make test-hunt-group`` compares ``check_errors`` of ``czf_hunt_group`` only
   on a match, because the reference model gives the alignment-word error
   count of matches only.
+* The FF libraries of the platform carry XOR and XNOR timing arcs that the SS
+  libraries lack, and OpenSTA warns about them (``STA-1111``) when it links the
+  two corners. The slacks at ``BC`` are taken as the flow reports them.
