@@ -697,7 +697,8 @@ Reset
 ``rst_n`` resets the whole block, because there is one clock domain. While it
 is low, and after it rises until the default profile is loaded (at most 700
 cycles), no stream port accepts or offers a transfer (``tready`` and ``tvalid``
-low) and APB transfers do not complete. Every codeword in flight is lost, every
+low) and APB transfers do not complete. ``m_axis_pay_tlast`` is low whenever
+``m_axis_pay_tvalid`` is low. Every codeword in flight is lost, every
 counter is zero, both sides are disabled, the framer settings and interrupt
 registers take their reset values, and profile 0 holds the default code,
 active on both sides (except in the layout configuration, described below).

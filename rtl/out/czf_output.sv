@@ -413,7 +413,8 @@ module czf_output
 
   assign m_axis_pay_tvalid = fifo_out_valid;
   assign m_axis_pay_tdata = fifo_out.data;
-  assign m_axis_pay_tlast = fifo_out.last;
+  // Hold tlast low between packets, because the FIFO slots are not reset
+  assign m_axis_pay_tlast = fifo_out_valid && fifo_out.last;
   assign m_axis_pay_tuser = fifo_out.info.user;
   assign cw_event_valid = fifo_out_valid && m_axis_pay_tready && fifo_out.last;
   assign cw_event = fifo_out.info.event_info;
