@@ -59,7 +59,7 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, the core, transmit, framer, output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*` and probes of resets, switches and validation) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make test` | Default code check, model self-checks, the core testbench at full size and in the reduced configuration of its layout (`make test-core-reduced`, two lanes, Z_MAX 16), the transmit, framer (with the hunt group of its layout, `make test-hunt-group`), output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*` and probes of resets, switches and validation) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
 | `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
 | `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard and Q buffer occupancy, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
 | `make formal-chain` | Codeword flow from the dispatcher input with the LLRs of one codeword marked, bounded at depth 18, runs starting at a beat boundary (outside CI, about 11 minutes) |
@@ -110,9 +110,15 @@ coverage and the design review.
 | Formal proofs | every job passes | 17 of 17 | `make formal` |
 | Formal flow from the dispatcher input, depth 18 | passes | passes | `make formal-chain` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
-| Layout of `czf_regs`, whole, layout configuration | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
-| Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, layout configuration | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps (setup/hold), 0 DRC | `make pnr-czf_profile` |
-| Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, layout configuration | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps (setup/hold), 0 DRC | `make pnr-czf_qsn_stage` |
+| Layout of `czf_regs`, whole, earlier port constraints | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
+| Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, earlier port constraints | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps, 0 DRC | `make pnr-czf_profile` |
+| Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, earlier port constraints | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps, 0 DRC | `make pnr-czf_qsn_stage` |
+| Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16) | routed, no DRC, no negative slack | 11,392 cells, WC +269.2/+84.3 ps, BC +703.3/+13.6 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
+| Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers | routed, no DRC, no negative slack | 11,009 cells, WC +281.6/+97.7 ps, BC +1,152.9/+14.8 ps, 0 DRC | `make pnr-czf_cnu_stage` |
+| Layout of `czf_rx_check` with `czf_rx_funnel`, whole | routed, no DRC, no negative slack | 7,349 cells, WC +386.6/+119.6 ps, BC +817.5/+40.2 ps, 0 DRC | `make pnr-czf_rx_check` |
+| Layout of `czf_rx_align`, whole | routed, no DRC, no negative slack | 10,269 cells, WC +325.0/+127.0 ps, BC +672.6/+16.3 ps, 0 DRC | `make pnr-czf_rx_align` |
+| Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers | routed, no DRC, no negative slack | 11,027 cells, WC +860.0/+100.5 ps, BC +1,295.0/+3.4 ps, 0 DRC | `make pnr-czf_hunt_group` |
+| Layout of `czf_tx_short_plan`, whole | routed, no DRC, no negative slack | 5,980 cells, WC +41.7/+82.8 ps, BC +589.2/+26.1 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
 | Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
@@ -167,24 +173,33 @@ Each line is a failing test, a missed target or a part not yet built or run.
   parts, the whole layout-size receive framer was not run again after the
   package change, and the whole full-size design does not fit this machine
   (`make synth`, doc/synthesis.rst).
-- Layout (`make pnr`): `czf_regs` and `czf_profile` are laid out whole and
-  pass, and of the core only the stage A slice `czf_qsn_stage` passes (on its
-  second attempt, at 25% utilization). No layout of the core control, the
-  output unit, the dispatcher, the framers or the transmit side has passed.
-  The core control `czf_core_ctrl` (27,083 cells after synthesis) stopped
-  in clock tree synthesis on its first attempt,
-  when the hold repair reached the flow's buffer limit. Its second attempt
-  ended global routing with +11.7 ps setup and +17.6 ps hold and had not
-  started detailed routing at this release (`make pnr-czf_core_ctrl`). The
-  dispatcher slice `czf_funnel_stage` (one lane funnel, 38,080 cells) is set
-  up and has not run, and no attempt was made at `czf_output`, `czf_tx` or
-  `czf_rx_framer`. One core at the layout size has about 389,000 cells of
-  logic outside its arrays, far past the 40,000 cells a layout unit may
-  have.
-- Layout hold: the 50 ps minimum input delay is counted from the ideal
-  clock, while the flops see about 230 ps of clock tree delay, so every input
-  that ends in a flop needs about ten hold buffers. These are about a fifth
-  of the cells of `czf_qsn_stage` and `czf_core_ctrl`.
+- Layout (`make pnr`, doc/layout.rst): every layout is of the layout
+  configuration, or of a reduced configuration that its unit testbench runs,
+  and passes only where the results table says so. These modules are in no
+  passing layout: `czf_top`, `czf_core`, `czf_core_dp`, `czf_output`,
+  `czf_dispatch`, `czf_rx_framer`, `czf_tx`, `czf_tx_framer`, `czf_encoder`,
+  `czf_tx_short_encoder` and `czf_tx_gearbox`. Each is far past the 30,000
+  cells that one layout may have on this machine (the transmit framer 50,145,
+  the output unit 42,513, the smallest core the profile rules allow 57,836,
+  the others 100,000 or more after the flow's synthesis), and none can be cut
+  between registers without copying its RTL. `czf_core_sched`,
+  `czf_core_unload` and `czf_core_check` pass only in the reduced
+  configuration, `czf_cnu` only as 8 of its 64 rows and `czf_hunt` only as
+  8 start positions.
+- Layout of `czf_core_ctrl` whole: its first attempt with the current port
+  constraints routed with 0 DRC and WC +30.7/+54.8 ps but missed hold at BC by
+  10.4 ps on the `unload_desc` outputs. The second attempt, which repairs hold
+  to a margin of 40 ps, had not finished at this landing.
+- Layout port constraints: the virtual port clock carries 230 ps of insertion
+  delay at both corners, the figure of WC, while the routed clock trees have
+  about 100 to 130 ps at BC. Output hold at BC is therefore about 100 ps
+  stricter than a chip would make it, and six layouts repair hold to a margin
+  of 30 to 60 ps (`syn/pnr/config.mk`). The layouts of `czf_regs`,
+  `czf_profile` and `czf_qsn_stage` ran under the earlier constraints and
+  have not run again, so `make pnr` has not run as a whole.
+- `czf_output_half` (the output unit with 128-bit lines) and
+  `czf_funnel_stage` (one dispatcher lane funnel) are set up and have not
+  been laid out, and no testbench runs the 128-bit output configuration.
 - Gate level: the whole layout configuration was not synthesized to a netlist
   here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
   the encoder), so `make gate` (the reset check from X of the whole top and
