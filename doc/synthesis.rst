@@ -311,11 +311,11 @@ gave the same cells, flops and slacks as before the move.
      - no flops
      - Final
    * - ``full/czf_output``
-     - 97,862
+     - 93,068
      - 4,117
-     - 8,474
-     - 627.3
-     - 737.8
+     - 8,197
+     - 661.1
+     - 767.9
      - Final
    * - ``full/czf_regs``
      - 9,180
@@ -367,11 +367,11 @@ gave the same cells, flops and slacks as before the move.
      - 527.6
      - Final
    * - ``layout/czf_output``
-     - 40,864
+     - 40,982
      - 3,867
-     - 4,151
-     - 703.7
-     - 880.7
+     - 4,171
+     - 686.5
+     - 875.9
      - Final
    * - ``layout/czf_profile``
      - 172,072
@@ -785,7 +785,7 @@ The other units measured at the layout size are ``czf_rx_framer`` (379,374
 cells on older RTL, 65,507 without ``czf_hunt`` on the final RTL),
 ``czf_dispatch`` (245,748 cells), ``czf_profile`` (172,072 cells, with its
 four profile tables of 512 x 15 bits in 30,720 flops),
-``czf_output`` (40,864 cells) and ``czf_regs`` (9,226 cells). Only
+``czf_output`` (40,982 cells) and ``czf_regs`` (9,226 cells). Only
 ``czf_regs`` is below 40,000 cells. The
 profile tables are above 1 kbit, and with them in 16 register-file macros
 ``czf_profile`` comes to 18,553 cells in the synthesis step of

@@ -148,14 +148,14 @@ fewer column entries, and whole at the layout size.
 | `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,423 | +767.8 | current |
 | `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | current |
 | `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | current |
-| `full/czf_output` | 97,862 | +627.3 | current |
+| `full/czf_output` | 93,068 | +661.1 | current |
 | `full/czf_regs` | 9,180 | +549.8 | current |
 | `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | current |
 | `layout/czf_core_macro` (arrays as macros) | 539,960 | +99.5 | current |
 | `layout/czf_encoder` (whole encoder, layout size) | 441,998 | +446.8 | current |
 | `layout/czf_rx_framer_shell` | 65,507 | +778.2 | current |
 | `layout/czf_dispatch` | 245,748 | +264.0 | current |
-| `layout/czf_output` | 40,864 | +703.7 | current |
+| `layout/czf_output` | 40,982 | +686.5 | current |
 | `layout/czf_profile` | 172,072 | +374.4 | unchanged |
 
 ## Known issues
