@@ -12,6 +12,8 @@ CZF_FILES_czf_qsn_stage = syn/pnr/czf_qsn_stage.sv
 CZF_LISTS_czf_core_ctrl = common core
 CZF_LISTS_czf_funnel_stage = common rx
 CZF_FILES_czf_funnel_stage = syn/pnr/czf_funnel_stage.sv
+CZF_LISTS_czf_reset_sync = common
+CZF_LISTS_czf_fifo = common
 CZF_LISTS_czf_rx_check = common rx
 CZF_LISTS_czf_rx_align = common rx
 CZF_LISTS_czf_hunt_group = common rx
@@ -98,6 +100,11 @@ CZF_UTILIZATION_czf_cnu_stage = 25
 CZF_DENSITY_czf_cnu_stage = 0.45
 CZF_UTILIZATION_czf_output_half = 25
 CZF_DENSITY_czf_output_half = 0.45
+
+# The reset synchronizer and the FIFO with its default parameters are a few hundred cells
+# at most, so their dies are sized for their pins
+CZF_UTILIZATION_czf_reset_sync = 1
+CZF_UTILIZATION_czf_fifo = 10
 
 # Repair hold to a margin per unit. The port clock carries the insertion delay of WC, about
 # 120 to 180 ps more than a unit's clock tree has at BC, so every output driven from a flop
