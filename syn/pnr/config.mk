@@ -112,7 +112,8 @@ CZF_UTILIZATION_czf_fifo = 10
 # zero with the parasitics of placement. The first runs of czf_rx_check, czf_rx_align,
 # czf_tx_short_plan and czf_core_reduced_shell lost that zero in detailed routing (-13.6,
 # -28.5, -15.4 and -22.4 ps), and the first run of czf_cnu_stage ended global routing at
-# -0.3 ps, so their second runs repair to a margin. czf_hunt_group was started with one.
+# -0.3 ps, and the first runs of czf_reset_sync and czf_fifo ended at -0.9 and -4.0 ps,
+# so their second runs repair to a margin. czf_hunt_group was started with one.
 # In czf_core_ctrl the routed clock tree came out 40 to 60 ps faster than at clock tree
 # synthesis, and the flop-to-port paths lost up to 27 ps of hold at BC after global routing.
 CZF_HOLD_MARGIN_czf_core_ctrl = 40
@@ -122,6 +123,8 @@ CZF_HOLD_MARGIN_czf_hunt_group = 30
 CZF_HOLD_MARGIN_czf_tx_short_plan = 40
 CZF_HOLD_MARGIN_czf_core_reduced_shell = 40
 CZF_HOLD_MARGIN_czf_cnu_stage = 40
+CZF_HOLD_MARGIN_czf_reset_sync = 40
+CZF_HOLD_MARGIN_czf_fifo = 40
 ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
 export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
 endif
