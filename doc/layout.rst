@@ -420,6 +420,40 @@ ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
      - 0
      - Pass on the second attempt, every net routed
      - ``make pnr-czf_cnu_stage``
+   * - ``czf_reset_sync``
+     - Whole, default two stages, hold margin of 40 ps
+     - 96
+     - 0
+     - 1,206.2
+     - 90.6
+     - 1,265.7
+     - 42.5
+     - 0
+     - Pass on the second attempt, every net routed
+     - ``make pnr-czf_reset_sync``
+   * - ``czf_fifo``
+     - Whole, default eight bits and four entries, first run
+     - not kept
+     - 0
+     - 1,025.0
+     - 105.6
+     - 1,153.9
+     - -4.0
+     - 0
+     - Fail, hold at ``BC``, every net routed
+     - ``make pnr-czf_fifo``
+   * - ``czf_fifo``
+     - Second run, hold repaired to 40 ps
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - 
+     - Stopped in clock tree synthesis at the flow's buffer limit
+       (``RSZ-0060``)
+     - ``make pnr-czf_fifo``
 
 The worst setup path of ``czf_regs`` at ``WC`` runs from ``paddr[3]`` to
 ``prdata[14]``, through the read decode between the two port delays. Its worst
@@ -1023,6 +1057,13 @@ input to output, from 68.7 ps in the first attempt to 41.7 ps.
 Known limits
 ------------
 
+* ``czf_fifo`` is in no passing layout. Its first run, whole with its default
+  parameters (eight bits, four entries), missed hold at ``BC`` by 4.0 ps on
+  an output, and its second run, which repairs hold to 40 ps, stopped in clock
+  tree synthesis when the hold repair reached the flow's buffer limit
+  (``RSZ-0060``), because a unit of a few hundred cells gets an allowance of
+  only a few dozen buffers. The reset synchronizer passes on its second
+  attempt with the same margin.
 * These modules are in no passing layout: ``czf_top``, ``czf_core``,
   ``czf_core_dp``, ``czf_output``, ``czf_dispatch``, ``czf_rx_framer``,
   ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``, ``czf_tx_short_encoder``

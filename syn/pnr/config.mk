@@ -101,8 +101,8 @@ CZF_DENSITY_czf_cnu_stage = 0.45
 CZF_UTILIZATION_czf_output_half = 25
 CZF_DENSITY_czf_output_half = 0.45
 
-# The reset synchronizer and the FIFO with its default parameters are a few hundred cells
-# at most, so their dies are sized for their pins
+# The reset synchronizer and the FIFO with its default parameters (eight bits, four
+# entries) are a few hundred cells at most, so their dies are sized for their pins
 CZF_UTILIZATION_czf_reset_sync = 1
 CZF_UTILIZATION_czf_fifo = 10
 

@@ -119,6 +119,7 @@ coverage and the design review.
 | Layout of `czf_rx_align`, whole | routed, no DRC, no negative slack | 10,269 cells, WC +325.0/+127.0 ps, BC +672.6/+16.3 ps, 0 DRC | `make pnr-czf_rx_align` |
 | Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers | routed, no DRC, no negative slack | 11,027 cells, WC +860.0/+100.5 ps, BC +1,295.0/+3.4 ps, 0 DRC | `make pnr-czf_hunt_group` |
 | Layout of `czf_tx_short_plan`, whole | routed, no DRC, no negative slack | 5,980 cells, WC +41.7/+82.8 ps, BC +589.2/+26.1 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
+| Layout of `czf_reset_sync`, whole | routed, no DRC, no negative slack | 96 cells, WC +1,206.2/+90.6 ps, BC +1,265.7/+42.5 ps, 0 DRC | `make pnr-czf_reset_sync` |
 | Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
@@ -176,7 +177,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
 - Layout (`make pnr`, doc/layout.rst): every layout is of the layout
   configuration, or of a reduced configuration that its unit testbench runs,
   and passes only where the results table says so. These modules are in no
-  passing layout: `czf_top`, `czf_core`, `czf_core_dp`, `czf_output`,
+  passing layout: `czf_fifo` (whole at its default size, best run 4.0 ps short
+  of hold at BC, the second run stopped at the flow's buffer limit), `czf_top`, `czf_core`, `czf_core_dp`, `czf_output`,
   `czf_dispatch`, `czf_rx_framer`, `czf_tx`, `czf_tx_framer`, `czf_encoder`,
   `czf_tx_short_encoder` and `czf_tx_gearbox`. Each is far past the 30,000
   cells that one layout may have on this machine (the transmit framer 50,145,
