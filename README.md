@@ -174,20 +174,19 @@ Each line is a failing test, a missed target or a part not yet built or run.
   parts, the whole layout-size receive framer was not run again after the
   package change, and the whole full-size design does not fit this machine
   (`make synth`, doc/synthesis.rst).
-- Layout (`make pnr`, doc/layout.rst): every layout is of the layout
-  configuration, or of a reduced configuration that its unit testbench runs,
-  and passes only where the results table says so. These modules are in no
-  passing layout: `czf_fifo` (whole at its default size, best run 4.0 ps short
-  of hold at BC, the second run stopped at the flow's buffer limit), `czf_top`, `czf_core`, `czf_core_dp`, `czf_output`,
-  `czf_dispatch`, `czf_rx_framer`, `czf_tx`, `czf_tx_framer`, `czf_encoder`,
-  `czf_tx_short_encoder` and `czf_tx_gearbox`. Each is far past the 30,000
-  cells that one layout may have on this machine (the transmit framer 50,145,
-  the output unit 42,513, the smallest core the profile rules allow 57,836,
-  the others 100,000 or more after the flow's synthesis), and none can be cut
-  between registers without copying its RTL. `czf_core_sched`,
-  `czf_core_unload` and `czf_core_check` pass only in the reduced
-  configuration, `czf_cnu` only as 8 of its 64 rows and `czf_hunt` only as
-  8 start positions.
+- Layout (`make pnr`, doc/layout.rst): these modules are in no passing
+  layout: `czf_top`, `czf_core`, `czf_core_dp`, `czf_output`, `czf_dispatch`,
+  `czf_rx_framer`, `czf_tx`, `czf_tx_framer`, `czf_encoder`,
+  `czf_tx_short_encoder`, `czf_tx_gearbox` and `czf_fifo`. Each but the last
+  is far past the 30,000 cells that one layout may have on this machine (the
+  transmit framer 50,145, the output unit 42,513, the smallest core the
+  profile rules allow 57,836, the others 100,000 or more after the flow's
+  synthesis), and none can be cut between registers without copying its RTL.
+  `czf_fifo`, whole with its default parameters, missed hold at BC by 4.0 ps,
+  and its second run stopped when the hold repair reached the flow's buffer
+  limit. `czf_core_sched`, `czf_core_unload` and `czf_core_check` pass only in
+  the reduced configuration, `czf_cnu` only as 8 of its 64 rows and
+  `czf_hunt` only as 8 start positions.
 - Layout of `czf_core_ctrl` whole: its first attempt with the current port
   constraints routed with 0 DRC and WC +30.7/+54.8 ps but missed hold at BC by
   10.4 ps on the `unload_desc` outputs. The second attempt, which repairs hold
