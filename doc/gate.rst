@@ -1,24 +1,28 @@
 Gate-level test
 ===============
 
-``make gate`` synthesizes the whole design in the layout configuration
-(``CZF_LAYOUT``: two cores, ``Z_MAX`` 64) to a netlist of Yosys generic gates
-and runs two checks on it. The first starts the netlist from X in Icarus and
-checks that the control outputs are known once reset is released. The second
-runs the transmit-to-receive case ``e2e_layout_z64`` of the top-level
-testbench on the netlist with Verilator, against the C++ reference model.
-``make gate-units`` runs the same cases with netlists of single units placed
-in the RTL top, for a machine that cannot build the whole netlist. Both
-targets run outside CI.
+``make gate-units`` checks the ASAP7 netlists of the layout configuration
+(``CZF_LAYOUT``: two cores, ``Z_MAX`` 64). Every instance of ``czf_top`` is
+synthesized on its own by the synthesis step of the layout flow. The netlists
+are placed in the RTL layout top a group at a time, and the transmit-to-receive
+case ``e2e_layout_z64`` of the top-level testbench runs on each group against
+the C++ reference model. Each netlist is also started from X in Icarus and
+must leave reset with its control outputs known. The target runs outside CI.
 
-Netlist
--------
+The top is never simulated as one netlist. The eight units hold more than a
+million cells together, and neither the synthesis nor a Verilator build of
+that size fits the 24 GB build machine beside its other jobs (an earlier
+synthesis of the whole layout configuration to generic gates was stopped by
+the out-of-memory handler). ``czf_top`` itself stays RTL in every run. It
+contains only the wiring between the units and the gating of the stream
+handshakes with ``STATUS.READY``.
 
-``dv/gate/synth.tcl`` reads ``rtl/czf.f`` with ``read_slang`` and keeps the
-hierarchy. The frontend gives every instance its own module, so the two cores
-are synthesized twice. The netlist is not mapped to ASAP7, because a flat
-mapped netlist of the whole layout configuration does not fit this machine or
-simulate in reasonable time.
+Netlists
+--------
+
+``dv/gate/config.mk`` sets up the OpenROAD flow for one unit. It includes the
+layout configuration ``syn/pnr/config.mk``, so the settings are those of a
+layout run, and adds the file list of each unit.
 
 .. list-table::
    :header-rows: 1
@@ -26,197 +30,188 @@ simulate in reasonable time.
    * - Setting
      - Value
    * - Front end
-     - ``read_slang`` with ``CZF_LAYOUT`` and ``SYNTHESIS`` defined,
-       ``--keep-hierarchy``
+     - ``SYNTH_HDL_FRONTEND`` slang, with ``CZF_LAYOUT`` defined
+   * - Synthesis
+     - The flow's ``synth.tcl`` with ``SYNTH_ARGS`` ``-noabc``, flattened,
+       mapped to the ASAP7 RVT cells by the flow's ``abc`` step
+   * - Top parameters
+     - The unit's defaults, which in the layout configuration are the values
+       that ``czf_top`` passes
    * - RAM wrapper
-     - ``czf_ram_1r1w`` is a black box in the netlist and its behavioural
-       model is simulated with it, as a RAM macro would be in a real build
-   * - Logic
-     - ``proc``, ``wreduce``, ``alumacc``, ``memory``, ``techmap`` to Yosys
-       gates (``$_AND_``, ``$_MUX_`` and the like), ``abc`` with
-       ``strash; map``
-   * - Flops
-     - Kept as word-level Yosys flop cells, written as one process per
-       register
-   * - Output
-     - ``netlist.v`` (plain Verilog) and the cell counts in ``cells.txt``
+     - ``syn/pnr/czf_ram_1r1w.sv`` in every unit, so a store above 4,096 bits
+       becomes ``fakeregfile_128x64`` macros and a smaller one stays in flops
+   * - Netlist
+     - ``build/gate/flow/results/asap7/<unit>/base/1_2_yosys.v``, the
+       netlist that the flow's ``synth`` step turns into ``1_synth.odb``
 
-The flow is shorter than the synthesis of ``make synth``, because the ``opt``
-and ``abc`` steps of that flow take hours on the encoder and the receive
-framer, and a simulation netlist needs no area optimization. The script fails
-when a word-level cell other than a flop is left.
+The netlists have no parameters, so the parameter overrides of ``czf_top``
+are waived with ``-Wno-PINNOTFOUND``. A unit can therefore only be placed
+where its parent passes its defaults, which holds for every instance of
+``czf_top``. The build fails when Verilator reports a width mismatch on a port
+connection in ``czf_top``.
 
-Two steps differ from a usual Yosys run. The ``hierarchy`` pass is left out,
-because the frontend declares the RAM black box once with the ports of the
-first wrapper shape it meets, and the pass would cut the ports of every other
-instance to that shape. The make rule fails if the log shows a resized port.
-The wrapper's local parameter ``ADDR_W`` is removed from the black-box
-instances, because Icarus refuses to override a local parameter.
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Modules of ``rtl/`` inside it
+   * - ``czf_reset_sync``
+     - ``czf_reset_sync``
+   * - ``czf_regs``
+     - ``czf_regs``, ``czf_stats``
+   * - ``czf_profile``
+     - ``czf_profile``, ``czf_validator``, ``czf_switch``, ``czf_ram_1r1w``
+   * - ``czf_tx``
+     - ``czf_tx``, ``czf_tx_framer``, ``czf_tx_short_plan``, ``czf_encoder``,
+       ``czf_tx_short_encoder``, ``czf_tx_gearbox``, ``czf_fifo``
+   * - ``czf_rx_framer``
+     - ``czf_rx_framer``, ``czf_hunt``, ``czf_rx_check``, ``czf_rx_funnel``,
+       ``czf_rx_align``, ``czf_fifo``
+   * - ``czf_dispatch``
+     - ``czf_dispatch``, ``czf_rx_funnel``
+   * - ``czf_core`` (both instances)
+     - ``czf_core``, ``czf_core_sched``, ``czf_core_ctrl``, ``czf_qsn``,
+       ``czf_cnu``, ``czf_core_dp``, ``czf_core_unload``, ``czf_core_check``,
+       ``czf_ram_1r1w``
+   * - ``czf_output``
+     - ``czf_output``, ``czf_fifo``
+
+Cell models
+-----------
+
+The ASAP7 cell models (``platforms/asap7/verilog/stdcell``, TT files) describe
+the flops with user-defined primitives, and their data and clock reach the
+primitive through the delayed signals of ``$setuphold``. Icarus accepts them
+and is used with them for the reset checks. Verilator builds them, but it
+gives wrong results (a two-flop reset synchronizer releases one cycle early),
+so the Verilator builds use behavioural models instead.
+``dv/gate/cell_models.py`` writes these models from the Liberty functions of
+the RVT TT libraries: an ``assign`` for each output, and one process for each
+``ff`` group with its clear and preset. The clock-gating cells (``ICG``, a
+``statetable``) get no model, and a netlist that used one would fail to build.
+
+``make gate-cells`` checks every model against the PDK model in Icarus.
+Combinational cells get every input pattern. Sequential cells get 400 steps
+that each change one input, so data never moves with a clock edge, and
+include the release of one asynchronous input while the other is held. A
+vector counts as a difference when the PDK output is known and the model's
+differs.
+
+Macros
+------
+
+``fakeregfile_128x64`` has a LEF and a Liberty view only.
+``syn/pnr/fakeregfile_128x64.sv`` is its simulation model in both simulators,
+as in the layout's RAM wrapper check (see the layout document, RAM macros).
 
 Reset check
 -----------
 
-``dv/gate/gate_reset_tb.v`` holds ``rst_n`` low for 8 cycles from an
-all-X start, releases it and idles the block for 1,000 cycles with every
-stream input idle, ``m_axis_pay_tready`` and ``m_axis_txc_tready`` high and
-no APB access. It checks the outputs below on every cycle after the release.
-It then reads ``ID`` and ``STATUS`` and compares them with the values of the
-interface specification (``0x435A4601`` and ``0x00060098``, the layout
-configuration after reset).
+``dv/gate/reset_bench.py`` writes a bench for one unit from the port list of
+its netlist. The bench starts the netlist from X in Icarus on the PDK models,
+holds ``rst_n`` low for 8 cycles, releases it and runs 1,000 idle cycles. Every
+input is held at zero except the ready inputs in the table. On every cycle
+after the release, each control output in the table must be known in every
+bit. At the end the bench lists the other outputs that still hold an unknown
+bit, as a note.
 
 .. list-table::
    :header-rows: 1
 
-   * - Output
-     - Check
-   * - ``pready``, ``pslverr``, ``irq``
-     - Never X or Z after the release
-   * - ``s_axis_llr_tready``, ``s_axis_txp_tready``
-     - Never X or Z after the release, and ``s_axis_llr_tready`` rises
-       within the 1,000 cycles
-   * - ``m_axis_pay_tvalid``, ``m_axis_pay_tlast``, ``m_axis_txc_tvalid``
-     - Never X or Z after the release
-   * - ``prdata``
-     - Known and as specified for the two reads, which must complete with
-       ``pslverr`` low
+   * - Unit
+     - Control outputs checked
+     - Inputs held high
+   * - ``czf_reset_sync``
+     - ``rst_sync_n``
+     -
+   * - ``czf_regs``
+     - ``pready``, ``pslverr``, ``irq``, ``ctrl``, ``prof_req``
+     -
+   * - ``czf_profile``
+     - ``prof_rsp``, ``prof_state``, ``tx_sched_valid``, ``rx_sched_valid``,
+       ``tx_hold``, ``rx_hold``
+     -
+   * - ``czf_tx``
+     - ``tx_held``, ``tx_idle``, ``s_axis_txp_tready``, ``m_axis_txc_tvalid``
+     - ``m_axis_txc_tready``
+   * - ``czf_rx_framer``
+     - ``rx_held``, ``rx_idle``, ``rx_state``, ``rx_event``,
+       ``s_axis_llr_tready``, ``beat_valid``
+     - ``beat_ready``
+   * - ``czf_dispatch``
+     - ``beat_ready``, ``ibuf_wr_valid``, ``ibuf_commit``, ``dispatch_idle``
+     -
+   * - ``czf_core``
+     - ``status``, ``res_valid``, ``iteration_start``
+     -
+   * - ``czf_output``
+     - ``res_release``, ``obuf_rd``, ``m_axis_pay_tvalid``,
+       ``m_axis_pay_tlast``, ``cw_event_valid``
+     - ``m_axis_pay_tready``
 
-Data outputs (``m_axis_pay_tdata``, ``m_axis_txc_tdata``) and the ``tuser``
-fields are not checked, because they carry no meaning while their ``tvalid``
-is low. The check needs the whole netlist, because Icarus cannot read the
-RTL.
+``make gate-units-apb`` connects the netlists of ``czf_reset_sync``,
+``czf_regs`` and ``czf_profile`` as ``czf_top`` does
+(``dv/gate/gate_regs_reset_tb.v``), with the transmit, receive and core sides
+tied idle. It runs the same reset sequence, checks ``pready``, ``pslverr``
+and ``irq`` on every cycle after the release, and reads ``ID`` and ``STATUS``,
+which must read ``0x435A4601`` and ``0x00060098`` (the layout configuration
+after reset) with ``pslverr`` low.
 
 Transmit to receive
 -------------------
 
-The top-level testbench is built a second time in ``build/gate/top_tb/`` with
-the netlist and the RAM wrapper model in place of ``rtl/czf.f``, with the
-Verilator options of the layout build (``--x-initial unique``, random
-power-up values). The bound simulation twins of the formal properties are
-left out, because they refer to signals inside the units that the netlist
-does not keep. The generated code is compiled at ``-O0``, because at ``-O1``
-it takes far longer to compile than the cases take to run. ``GATE_CASES``
-lists the cases that run (``e2e_layout_z64`` by default). That case loads a
-profile with Z = 64, runs 8 superframes through the transmit side and the
-line model at 3.8 dB and checks the transmit line, the decoded payload and
-the statistics against the model.
-
-Unit netlists in the RTL top
-----------------------------
-
-``make gate-units`` synthesizes the units in ``GATE_UNITS`` one at a time with
-the same script and places their netlists in the layout top, and the rest of
-the design stays RTL.
+The layout top is built with Verilator around one group of netlists, with the
+rest of the design in RTL, the cell models and the macro model, and with the
+options of the layout build (``--x-initial unique``, random power-up values).
+The bound simulation twins of the formal properties are left out, because
+they refer to signals inside the units. The generated code is compiled at
+``-O0``, because it compiles far faster and the case is short.
+``dv/gate/expand_list.py`` writes the RTL file list without the files of the
+group's units.
 
 .. list-table::
    :header-rows: 1
 
-   * - Area
-     - Units as netlists
-     - Units left in RTL
-   * - Registers and profiles
-     - ``czf_reset_sync``, ``czf_regs``, ``czf_profile``
-     -
-   * - Transmit
-     - ``czf_tx_framer``, ``czf_tx_gearbox``
-     - ``czf_encoder``, ``czf_tx_short_encoder``, ``czf_tx``
-   * - Receive
-     - ``czf_rx_align``, ``czf_rx_check``, ``czf_dispatch``, ``czf_output``
-     - ``czf_hunt``, ``czf_rx_framer``
-   * - Cores
-     - ``czf_core_ctrl``, ``czf_cnu``
-     - ``czf_qsn``, ``czf_core_sched``, ``czf_core_dp``, ``czf_core_unload``,
-       ``czf_core_check``, ``czf_core``
+   * - Group
+     - Netlists
+   * - ``control``
+     - ``czf_reset_sync``, ``czf_regs``, ``czf_profile``, ``czf_dispatch``,
+       ``czf_output``
+   * - ``transmit``
+     - ``czf_tx``
+   * - ``receive``
+     - ``czf_rx_framer``
+   * - ``core``
+     - ``czf_core``, both instances
 
-``czf_encoder`` and ``czf_hunt`` stay RTL because of their size (484,469 and
-251,439 cells in the discarded whole netlist). ``czf_qsn`` has more than one
-parameter set in the design, and it cannot be listed, because every instance
-of a listed module is replaced. The other units left in RTL have not been
-tried as netlists.
-
-The netlists have no parameters, so the overrides of ``CFG`` and the type
-parameters are waived with ``-Wno-PINNOTFOUND``. Each unit is synthesized
-with its defaults in the layout configuration, so a unit can only be listed
-where its parent passes those defaults. ``dv/gate/expand_list.py`` writes the RTL file list without
-the replaced units' own files and fails when one of them is not in the list.
-
-``make gate-units`` also runs ``dv/gate/gate_regs_reset_tb.v`` in Icarus
-(``make gate-units-reset``). It connects the netlists of ``czf_reset_sync``,
-``czf_regs`` and ``czf_profile`` as ``czf_top`` does, ties the transmit,
-receive and core inputs to idle (both cores idle with a free input buffer,
-no held side, the receive side off) and runs the reset sequence of the
-reset check from an all-X start. It checks ``pready``, ``pslverr`` and
-``irq`` on every cycle after the release and reads ``ID`` and ``STATUS``. The
-stream outputs are not part of this check, because their units stay RTL.
+``GATE_CASES`` lists the cases that run (``e2e_layout_z64`` by default). That
+case loads a profile with Z = 64 over APB, runs 8 superframes through the
+transmit side and the line model at 3.8 dB and checks the transmit line, the
+decoded payload and the statistics against the model.
 
 Running
 -------
 
-You run the whole test from the repository root:
+You run everything from the repository root:
 
 .. code-block:: sh
 
-   make gate
+   make gate-units GATE_WRAP=<lock command>
 
-``make gate-synth``, ``make gate-reset`` and ``make gate-top`` run the steps
-one at a time, and ``make gate-units`` runs the unit variant. The synthesis,
-the Icarus run and the netlist build each need several GB, and ``GATE_WRAP``
-sets a command placed in front of each of them (for example a lock shared
-with other large jobs). The outputs are placed in ``build/gate/``.
+``make gate-units`` runs ``gate-cells``, ``gate-reset-<unit>`` for every unit,
+``gate-units-apb`` and ``gate-units-<group>`` for every group, carries on past
+a failing step and fails at the end if any step failed. You can run each step
+on its own, and ``make gate-units-synth`` runs only the syntheses.
+``GATE_WRAP`` is placed in front of the synthesis and the Icarus run of the
+units in ``GATE_LARGE`` and of every Verilator build, for example a lock
+shared with other large jobs. The outputs are placed in ``build/gate/``.
 
 Results
 -------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Run
-     - Result
-     - Requirement
-   * - Whole netlist (``make gate-synth``)
-     - Not produced. The run with the ``hierarchy`` pass ended after 2,668 s
-       with 1,906,384 cells, but the RAM black-box ports were cut and the
-       netlist was discarded. The next run was stopped by the machine's
-       out-of-memory handler after about 30 minutes, in ``abc`` on
-       ``czf_encoder`` (Yosys 7.4 GB, ABC 6 GB)
-     - Netlist written
-   * - Reset check (``make gate-reset``)
-     - Not run, because there is no whole netlist
-     - Control outputs known after reset
-   * - ``e2e_layout_z64`` on the whole netlist (``make gate-top``)
-     - Not run, because there is no whole netlist
-     - Pass against the model
-   * - ``e2e_layout_z64`` with eleven unit netlists (``make gate-units``)
-     - Pass, 4,373 cycles, 9 superframes, 48 codewords
-     - Pass against the model
-   * - APB reset check of the register and profile netlists
-       (``make gate-units-reset``)
-     - Pass, 1,026 cycles checked, ``ID`` and ``STATUS`` as specified
-     - Control outputs known after reset
-   * - Every layout case (9) with the same build, run directly
-       (``build/gate/units_tb/Vtop +verilator+rand+reset+2``)
-     - 9 passed, 0 failed, 343 s
-     - Pass against the model
-
-The unit netlists of ``make gate-units`` hold 465,840 cells in all, counting
-every Yosys gate and every word-level flop as one cell. The largest are
-``czf_dispatch`` (175,572), ``czf_tx_gearbox`` (90,590) and ``czf_cnu``
-(55,259). The Verilator build of the layout top with them took 646 s on the
-shared machine (398 s of it in Verilator, which peaked at 3.4 GB).
+RESULTS
 
 Known issues
 ------------
 
-* The whole netlist has not been produced on this machine, so the reset
-  check and the whole-netlist run of ``e2e_layout_z64`` have not run. The
-  reset state of the stream outputs (``tready``, ``tvalid``, ``tlast``) has
-  not been checked at gate level. The
-  synthesis needs at least 13 GB at its peak, and it shares the machine
-  with other large jobs.
-* ``make gate-units`` covers eleven units. The encoders, the hunt, the
-  receive framer, the transmit top and most of each core run as RTL.
-* Only the port widths of the first five units (``czf_reset_sync`` to
-  ``czf_output``) were checked against the RTL top with a Verilator lint
-  run, which showed no width warning at ``czf_top``. The lint run of the
-  eleven-unit set was stopped for lack of memory.
-* The whole-design reset bench was run only against a behavioural stand-in
-  for ``czf_top``, to check that it reports an X on a control output.
+KNOWN

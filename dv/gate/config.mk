@@ -11,4 +11,13 @@ CZF_LISTS_czf_core = common core
 CZF_UNIT ?= czf_regs
 CZF_MACROS_$(CZF_UNIT) = fakeregfile_128x64
 
+# Raise slang's unroll limit, as the other Yosys runs of the project do, for the loops of
+# the encoder
+export SYNTH_SLANG_ARGS = --unroll-limit 1000000
+
+# Let the pair registers of czf_cnu (an unpacked array of 4 x 1,152 bits) pass the flow's
+# memory check. Yosys takes them for a memory, and they are mapped to flops either way.
+CZF_MEMORY_MAX_BITS_czf_core = 4608
+export SYNTH_MEMORY_MAX_BITS = $(or $(CZF_MEMORY_MAX_BITS_$(CZF_UNIT)),4096)
+
 include $(dir $(lastword $(MAKEFILE_LIST)))/../../syn/pnr/config.mk

@@ -6,15 +6,16 @@ GATE_RTL = $(shell find rtl syn/pnr -name '*.sv' -o -name '*.f' -o -name '*.mk')
 GATE_CASES ?= e2e_layout_z64
 
 # Command prefix for the jobs that need several GB (for example a lock shared with other
-# large jobs). It wraps the synthesis and the Icarus run of each unit in GATE_LARGE and
-# every Verilator build.
+# large jobs). It wraps the synthesis, the Icarus run and the Verilator build of each unit
+# in GATE_LARGE.
 GATE_WRAP ?=
 GATE_LARGE ?= czf_tx czf_rx_framer czf_dispatch czf_core
 gate_wrap = $(if $(filter $(1),$(GATE_LARGE)),$(GATE_WRAP))
 
 # Units, in the groups that share one build of the layout top
-GATE_GROUPS ?= control transmit receive core
-GATE_GROUP_control = czf_reset_sync czf_regs czf_profile czf_dispatch czf_output
+GATE_GROUPS ?= control dispatch transmit receive core
+GATE_GROUP_control = czf_reset_sync czf_regs czf_profile czf_output
+GATE_GROUP_dispatch = czf_dispatch
 GATE_GROUP_transmit = czf_tx
 GATE_GROUP_receive = czf_rx_framer
 GATE_GROUP_core = czf_core
@@ -51,7 +52,7 @@ $(GATE_FLOW_WORK)/results/asap7/%/base/1_2_yosys.v: $(GATE_RTL) $(GATE_DIR)/conf
 	$(call gate_wrap,$*) $(GATE_FLOW) CZF_UNIT=$* $@ > $(GATE_FLOW_WORK)/$*.log 2>&1 || \
 	  { echo "gate: synthesis of $* failed, see $(GATE_FLOW_WORK)/$*.log"; exit 1; }; \
 	touch $@; \
-	echo "gate: $* synthesized in $$(( $$(date +%s) - start )) s, $$(grep -m1 -E 'Number of cells' \
+	echo "gate: $* synthesized in $$(( $$(date +%s) - start )) s, $$(grep -m1 -E '^ +[0-9]+ .*cells$$' \
 	  $(GATE_FLOW_WORK)/reports/asap7/$*/base/synth_stat.txt | tr -s ' ')"
 
 # Behavioural cell models from the Liberty functions, for Verilator
@@ -122,13 +123,15 @@ $$(GATE_OUT)/units_$(1)/Vtop: $$(GATE_NETLISTS_$(1)) $$(GATE_OUT)/units_$(1)/rtl
   $$(TOP_TB_SRCS) $$(TOP_TB_HDRS) $$(MODEL_LIB)
 	@echo "gate: building the layout top with the $(1) netlists ($$(GATE_GROUP_$(1)))"
 	@start=$$$$(date +%s); \
-	$$(GATE_WRAP) $$(TOP_TB_VERILATE) -Wno-PINNOTFOUND +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop \
+	$$(call gate_wrap,$$(GATE_GROUP_$(1))) $$(TOP_TB_VERILATE) -Wno-PINNOTFOUND -Wwarn-WIDTHEXPAND -Wwarn-WIDTHTRUNC +define+CZF_LAYOUT -CFLAGS -DCZF_LAYOUT --prefix Vtop \
 	  --top-module czf_top -Mdir $$(@D) -f $$(@D)/rtl.f $$(GATE_NETLISTS_$(1)) $$(GATE_MODELS) \
 	  $$(GATE_MACRO_MODEL) $$(abspath $$(TOP_TB_SRCS)) $$(abspath $$(MODEL_LIB)) -o Vtop \
 	  >$$(@D)/build.log 2>&1 \
 	  && echo "gate: $(1) verilated in $$$$(( $$$$(date +%s) - start )) s" \
-	  && $$(GATE_WRAP) $$(GATE_TB_COMPILE) -C $$(@D) >>$$(@D)/build.log 2>&1 \
+	  && $$(call gate_wrap,$$(GATE_GROUP_$(1))) $$(GATE_TB_COMPILE) -C $$(@D) >>$$(@D)/build.log 2>&1 \
 	  || { tail -40 $$(@D)/build.log; exit 1; }; \
+	if grep -A2 -E '%Warning-WIDTH' $$(@D)/build.log | grep -q 'czf_top.sv'; then \
+	  echo "gate: a netlist port width differs from the top, see $$(@D)/build.log"; rm -f $$@; exit 1; fi; \
 	echo "gate: $(1) build took $$$$(( $$$$(date +%s) - start )) s"
 
 .PHONY: gate-units-$(1)
