@@ -175,8 +175,9 @@ group's units.
    * - Group
      - Netlists
    * - ``control``
-     - ``czf_reset_sync``, ``czf_regs``, ``czf_profile``, ``czf_dispatch``,
-       ``czf_output``
+     - ``czf_reset_sync``, ``czf_regs``, ``czf_profile``, ``czf_output``
+   * - ``dispatch``
+     - ``czf_dispatch``
    * - ``transmit``
      - ``czf_tx``
    * - ``receive``
@@ -209,9 +210,107 @@ shared with other large jobs. The outputs are placed in ``build/gate/``.
 Results
 -------
 
-RESULTS
+The runs below were made on the RTL of this release. Cell counts are those of
+the flow's ``synth_stat.txt`` and include the macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Synthesis
+     - Reset check from X
+     - ``e2e_layout_z64``
+   * - ``czf_reset_sync``
+     - 5
+     - 10 s
+     - Pass
+     - Pass (``control``)
+   * - ``czf_regs``
+     - 9,706
+     - 42 s
+     - Pass
+     - Pass (``control``)
+   * - ``czf_profile``
+     - 17,720 (16 macros)
+     - 75 s
+     - Pass
+     - Pass (``control``)
+   * - ``czf_output``
+     - 42,513
+     - 141 s
+     - Fail, ``m_axis_pay_tlast`` stays X (see known issues)
+     - Pass (``control``)
+   * - ``czf_dispatch``
+     - 258,434
+     - 469 s
+     - Pass
+     - DISPATCH_E2E
+   * - ``czf_core``
+     - CORE_CELLS
+     - CORE_SYNTH
+     - CORE_RESET
+     - Not run
+   * - ``czf_tx``
+     - Not synthesized
+     - Not run
+     - Not run
+     - Not run
+   * - ``czf_rx_framer``
+     - Not synthesized
+     - Not run
+     - Not run
+     - Not run
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Result
+     - Requirement
+   * - Cell models against the PDK models (``make gate-cells``)
+     - 192 cells, 17,099 vectors, 0 differences (72 vectors with an unknown
+       PDK output, all on flops before their first load)
+     - No difference
+   * - APB reset check of ``czf_reset_sync``, ``czf_regs`` and
+       ``czf_profile`` (``make gate-units-apb``)
+     - Pass, 1,026 cycles checked, ``ID`` and ``STATUS`` as specified
+     - Control outputs known after reset
+   * - ``e2e_layout_z64`` with the ``control`` group
+       (``make gate-units-control``)
+     - Pass, 4,373 cycles
+     - Pass against the model
+
+The Verilator build of the ``control`` group took 229 s and peaked at
+1.6 GB. The same build with ``czf_dispatch`` added was stopped at a 3.5 GB
+limit, so the dispatcher has a group of its own and is built, like the other
+large units, with ``GATE_WRAP``.
 
 Known issues
 ------------
 
-KNOWN
+* ``czf_output`` leaves reset with ``m_axis_pay_tlast`` unknown. The port is
+  driven straight from the read data of its ``czf_fifo``, whose slots are not
+  reset, so it stays X until the first beat is written. It is X at the
+  ``czf_top`` port as well, because only ``tvalid`` is gated with
+  ``STATUS.READY``. AXI4-Stream ignores ``tlast`` while ``tvalid`` is low, but
+  the release requires every control output to be known after reset. The
+  case is ``make gate-reset-czf_output``: ``rst_n`` low for 8 cycles from X,
+  every input zero except ``m_axis_pay_tready``, and ``m_axis_pay_tlast`` is
+  expected 0 on each of the 1,000 cycles after the release and seen X on
+  each of them. The RTL simulations cannot show it, because Verilator starts
+  every flop at a random known value.
+* TX_RX_ISSUE
+* ``czf_cnu`` holds a register array of 4 x 1,152 bits (``b2_pair``) that
+  Yosys takes for a memory. The flow refuses memories above
+  ``SYNTH_MEMORY_MAX_BITS`` (4,096), so ``dv/gate/config.mk`` raises the
+  limit to 4,608 for ``czf_core``. A layout of the whole core or of
+  ``czf_cnu`` would need the same setting or the array in packed form.
+* The flow reads ``SYNTH_SLANG_ARGS`` ``--unroll-limit 1000000`` from
+  ``dv/gate/config.mk``, as the other Yosys runs of the project do, because
+  slang's default limit stops the elaboration of ``czf_encoder``.
+  ``syn/pnr/config.mk`` does not set it, so a layout of ``czf_tx`` would fail
+  in the same way.
+* The Verilator builds check the port widths at ``czf_top`` with
+  ``WIDTHEXPAND`` and ``WIDTHTRUNC``, and no other lint check.
+* ``czf_top`` is never simulated as one netlist (see above).
