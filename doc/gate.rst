@@ -9,11 +9,13 @@ case ``e2e_layout_z64`` of the top-level testbench runs on each group against
 the C++ reference model. Each netlist is also started from X in Icarus and
 must leave reset with its control outputs known. The target runs outside CI.
 
-The top is never simulated as one netlist. The eight units hold more than a
-million cells together, and neither the synthesis nor a Verilator build of
-that size fits the 24 GB build machine beside its other jobs (an earlier
-synthesis of the whole layout configuration to generic gates was stopped by
-the out-of-memory handler). ``czf_top`` itself stays RTL in every run. It
+The top is never simulated as one netlist. One core alone maps to about a
+million cells, so the two cores and the other units hold well over two
+million. A synthesis and a simulation of that size are not expected to fit
+the shared 24 GB build machine: the synthesis of one core took 41 minutes and
+3.6 GB, its Icarus compile needs more than 3.5 GB, and an earlier synthesis of
+the whole layout configuration to generic gates was stopped by the
+out-of-memory handler. ``czf_top`` itself stays RTL in every run. It
 contains only the wiring between the units and the gating of the stream
 handshakes with ``STATUS.READY``.
 
@@ -210,7 +212,7 @@ shared with other large jobs. The outputs are placed in ``build/gate/``.
 Results
 -------
 
-The runs below were made on the RTL of this release. Cell counts are those of
+The runs below were made on the current RTL of the main line. Cell counts are those of
 the flow's ``synth_stat.txt`` and include the macros.
 
 .. list-table::
@@ -245,12 +247,12 @@ the flow's ``synth_stat.txt`` and include the macros.
      - 258,434
      - 469 s
      - Pass
-     - DISPATCH_E2E
+     - Not finished, see below
    * - ``czf_core``
-     - CORE_CELLS
-     - CORE_SYNTH
-     - CORE_RESET
-     - Not run
+     - 1,005,869 (126 macros)
+     - 2,473 s
+     - Not run, see below
+     - Not run, see below
    * - ``czf_tx``
      - Not synthesized
      - Not run
@@ -286,6 +288,21 @@ The Verilator build of the ``control`` group took 229 s and peaked at
 limit, so the dispatcher has a group of its own and is built, like the other
 large units, with ``GATE_WRAP``.
 
+Three steps could not be completed on the shared machine in the time
+available, and their make rules are in place:
+
+* The Verilator build of the ``dispatch`` group used 2.3 GB but was still in
+  Verilator after DISPATCH_MINUTES minutes of CPU time and was stopped. The
+  ``control`` group, with a sixth of its cells, was verilated in 132 s.
+* The reset check of ``czf_core`` needs more than 3.5 GB in the Icarus
+  compile (a run capped there stopped with ``std::bad_alloc``), and the run
+  through ``GATE_WRAP`` did not get the shared slot in time. The Verilator
+  build of the ``core`` group, with two instances of the million-cell
+  netlist, was not started.
+* ``czf_tx`` was still in the flow's ``abc`` step after TX_MINUTES minutes,
+  and ``czf_rx_framer`` was not started, so the ``transmit`` and ``receive``
+  groups and their reset checks have not run.
+
 Known issues
 ------------
 
@@ -300,7 +317,15 @@ Known issues
   expected 0 on each of the 1,000 cycles after the release and seen X on
   each of them. The RTL simulations cannot show it, because Verilator starts
   every flop at a random known value.
-* TX_RX_ISSUE
+* Of the eight unit netlists, four (``czf_reset_sync``, ``czf_regs``,
+  ``czf_profile``, ``czf_output``) have run ``e2e_layout_z64``, and five
+  (those and ``czf_dispatch``) have run the reset check. ``czf_core`` was
+  synthesized but not simulated, and ``czf_tx`` and ``czf_rx_framer`` were
+  not synthesized (see Results).
+* The flow maps ``czf_core`` to 1,005,869 cells, against 368,971 of logic
+  outside the stores in ``make synth``. The flow's count includes the stores
+  of 4,096 bits or less as flops, and the difference has not been broken
+  down further.
 * ``czf_cnu`` holds a register array of 4 x 1,152 bits (``b2_pair``) that
   Yosys takes for a memory. The flow refuses memories above
   ``SYNTH_MEMORY_MAX_BITS`` (4,096), so ``dv/gate/config.mk`` raises the
