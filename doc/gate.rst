@@ -247,7 +247,7 @@ the flow's ``synth_stat.txt`` and include the macros.
      - 258,434
      - 469 s
      - Pass
-     - Not finished, see below
+     - Pass (``dispatch``)
    * - ``czf_core``
      - 1,005,869 (126 macros)
      - 2,473 s
@@ -282,26 +282,29 @@ the flow's ``synth_stat.txt`` and include the macros.
        (``make gate-units-control``)
      - Pass, 4,373 cycles
      - Pass against the model
+   * - ``e2e_layout_z64`` with the ``dispatch`` group
+       (``make gate-units-dispatch``)
+     - Pass, 4,373 cycles
+     - Pass against the model
 
 The Verilator build of the ``control`` group took 229 s and peaked at
 1.6 GB. The same build with ``czf_dispatch`` added was stopped at a 3.5 GB
 limit, so the dispatcher has a group of its own and is built, like the other
-large units, with ``GATE_WRAP``.
+large units, with ``GATE_WRAP``. The ``dispatch`` build took 2,360 s (2,300 s
+of it in Verilator) and peaked at 4.0 GB.
 
-Three steps could not be completed on the shared machine in the time
+Two steps could not be completed on the shared machine in the time
 available, and their make rules are in place:
 
-* The Verilator build of the ``dispatch`` group used 2.3 GB but was still in
-  Verilator after DISPATCH_MINUTES minutes of CPU time and was stopped. The
-  ``control`` group, with a sixth of its cells, was verilated in 132 s.
 * The reset check of ``czf_core`` needs more than 3.5 GB in the Icarus
   compile (a run capped there stopped with ``std::bad_alloc``), and the run
   through ``GATE_WRAP`` did not get the shared slot in time. The Verilator
   build of the ``core`` group, with two instances of the million-cell
   netlist, was not started.
-* ``czf_tx`` was still in the flow's ``abc`` step after TX_MINUTES minutes,
-  and ``czf_rx_framer`` was not started, so the ``transmit`` and ``receive``
-  groups and their reset checks have not run.
+* The synthesis of ``czf_tx`` was stopped after 44 minutes, 35 of them in
+  the flow's ``abc`` step, to free the shared slot at the end of the session.
+  ``czf_rx_framer`` was not started. The ``transmit`` and ``receive`` groups
+  and their reset checks have therefore not run.
 
 Known issues
 ------------
@@ -314,12 +317,13 @@ Known issues
   the release requires every control output to be known after reset. The
   case is ``make gate-reset-czf_output``: ``rst_n`` low for 8 cycles from X,
   every input zero except ``m_axis_pay_tready``, and ``m_axis_pay_tlast`` is
-  expected 0 on each of the 1,000 cycles after the release and seen X on
+  expected known on each of the 1,000 cycles after the release and seen X on
   each of them. The RTL simulations cannot show it, because Verilator starts
   every flop at a random known value.
-* Of the eight unit netlists, four (``czf_reset_sync``, ``czf_regs``,
-  ``czf_profile``, ``czf_output``) have run ``e2e_layout_z64``, and five
-  (those and ``czf_dispatch``) have run the reset check. ``czf_core`` was
+* Of the eight unit netlists, five (``czf_reset_sync``, ``czf_regs``,
+  ``czf_profile``, ``czf_output``, ``czf_dispatch``) have run
+  ``e2e_layout_z64`` and the reset check, which ``czf_output`` fails as
+  described above. ``czf_core`` was
   synthesized but not simulated, and ``czf_tx`` and ``czf_rx_framer`` were
   not synthesized (see Results).
 * The flow maps ``czf_core`` to 1,005,869 cells, against 368,971 of logic
