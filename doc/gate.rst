@@ -205,9 +205,9 @@ You run everything from the repository root:
 ``gate-units-apb`` and ``gate-units-<group>`` for every group, carries on past
 a failing step and fails at the end if any step failed. You can run each step
 on its own, and ``make gate-units-synth`` runs only the syntheses.
-``GATE_WRAP`` is placed in front of the synthesis and the Icarus run of the
-units in ``GATE_LARGE`` and of every Verilator build, for example a lock
-shared with other large jobs. The outputs are placed in ``build/gate/``.
+``GATE_WRAP`` is placed in front of the synthesis, the Icarus run and the
+Verilator build of the units in ``GATE_LARGE``, for example a lock shared
+with other large jobs. The outputs are placed in ``build/gate/``.
 
 Results
 -------
