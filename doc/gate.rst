@@ -303,7 +303,8 @@ available, and their make rules are in place:
   netlist, was not started.
 * The synthesis of ``czf_tx`` was stopped after 44 minutes, 35 of them in
   the flow's ``abc`` step, to free the shared slot at the end of the session.
-  ``czf_rx_framer`` was not started. The ``transmit`` and ``receive`` groups
+  The synthesis of ``czf_rx_framer`` reached the slot only then and was
+  stopped at once. The ``transmit`` and ``receive`` groups
   and their reset checks have therefore not run.
 
 Known issues
