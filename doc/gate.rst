@@ -239,10 +239,11 @@ the flow's ``synth_stat.txt`` and include the macros.
      - Pass
      - Pass (``control``)
    * - ``czf_output``
-     - 42,513
+     - 42,513 before the ``tlast`` change, 43,776 after it
      - 141 s
-     - Fail, ``m_axis_pay_tlast`` stays X (see known issues)
-     - Pass (``control``)
+     - Failed before the ``tlast`` change (``m_axis_pay_tlast`` stayed X),
+       passes after it
+     - Pass (``control``), before the ``tlast`` change
    * - ``czf_dispatch``
      - 258,434
      - 469 s
@@ -310,21 +311,16 @@ available, and their make rules are in place:
 Known issues
 ------------
 
-* ``czf_output`` leaves reset with ``m_axis_pay_tlast`` unknown. The port is
-  driven straight from the read data of its ``czf_fifo``, whose slots are not
-  reset, so it stays X until the first beat is written. It is X at the
-  ``czf_top`` port as well, because only ``tvalid`` is gated with
-  ``STATUS.READY``. AXI4-Stream ignores ``tlast`` while ``tvalid`` is low, but
-  the release requires every control output to be known after reset. The
-  case is ``make gate-reset-czf_output``: ``rst_n`` low for 8 cycles from X,
-  every input zero except ``m_axis_pay_tready``, and ``m_axis_pay_tlast`` is
-  expected known on each of the 1,000 cycles after the release and seen X on
-  each of them. The RTL simulations cannot show it, because Verilator starts
-  every flop at a random known value.
+* ``czf_output`` left reset with ``m_axis_pay_tlast`` unknown, because the
+  port came straight from the slots of its ``czf_fifo``, which are not reset.
+  The RTL simulations could not show it, because Verilator starts every flop
+  at a random known value. ``czf_output`` now drives ``tlast`` low while
+  ``tvalid`` is low, and ``make gate-reset-czf_output`` passes on its new
+  netlist. The ``control`` group has not run ``e2e_layout_z64`` with that
+  netlist.
 * Of the eight unit netlists, five (``czf_reset_sync``, ``czf_regs``,
   ``czf_profile``, ``czf_output``, ``czf_dispatch``) have run
-  ``e2e_layout_z64`` and the reset check, which ``czf_output`` fails as
-  described above. ``czf_core`` was
+  ``e2e_layout_z64`` and the reset check. ``czf_core`` was
   synthesized but not simulated, and ``czf_tx`` and ``czf_rx_framer`` were
   not synthesized (see Results).
 * The flow maps ``czf_core`` to 1,005,869 cells, against 368,971 of logic
@@ -339,8 +335,7 @@ Known issues
 * The flow reads ``SYNTH_SLANG_ARGS`` ``--unroll-limit 1000000`` from
   ``dv/gate/config.mk``, as the other Yosys runs of the project do, because
   slang's default limit stops the elaboration of ``czf_encoder``.
-  ``syn/pnr/config.mk`` does not set it, so a layout of ``czf_tx`` would fail
-  in the same way.
+  ``syn/pnr/config.mk`` sets it only for ``czf_encoder`` and ``czf_tx``.
 * The Verilator builds check the port widths at ``czf_top`` with
   ``WIDTHEXPAND`` and ``WIDTHTRUNC``, and no other lint check.
 * ``czf_top`` is never simulated as one netlist (see above).

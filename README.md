@@ -70,7 +70,7 @@ make ci
 | `make accuracy` | Frame error rate of the bit-exact model against a floating-point layered sum-product decoder (outside CI) |
 | `make synth` | Unit-by-unit synthesis to ASAP7 and static timing at the slow corner (outside CI) |
 | `make pnr` | Layout of units on ASAP7 with the OpenROAD flow, checked at both corners (outside CI) |
-| `make gate-units` | Gate-level runs with unit netlists in the layout top, and a reset check from X in Icarus (outside CI, [doc/gate.rst](doc/gate.rst)) |
+| `make gate-units` | ASAP7 netlists of each unit from the layout flow's synthesis, run a few at a time in the layout top on `e2e_layout_z64`, and each started from X in Icarus (outside CI, [doc/gate.rst](doc/gate.rst)) |
 | `make code` | Regenerates the default code tables |
 
 The top-level testbench (`build/top_tb/layout/Vtop` and `build/top_tb/full/Vtop`)
@@ -120,7 +120,8 @@ coverage and the design review.
 | Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers | routed, no DRC, no negative slack | 11,027 cells, WC +860.0/+100.5 ps, BC +1,295.0/+3.4 ps, 0 DRC | `make pnr-czf_hunt_group` |
 | Layout of `czf_tx_short_plan`, whole | routed, no DRC, no negative slack | 5,980 cells, WC +41.7/+82.8 ps, BC +589.2/+26.1 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
 | Layout of `czf_reset_sync`, whole | routed, no DRC, no negative slack | 96 cells, WC +1,206.2/+90.6 ps, BC +1,265.7/+42.5 ps, 0 DRC | `make pnr-czf_reset_sync` |
-| Gate level, `e2e_layout_z64` with eleven unit netlists in the layout top | passes against the model | passes, as do the other eight layout cases, on the RTL before the transmit fixes of this release | `make gate-units` |
+| Gate level, ASAP7 netlists of the layout flow's synthesis in the layout top, `e2e_layout_z64` | every unit passes against the model | 5 of 8 units pass (`czf_reset_sync`, `czf_regs`, `czf_profile`, `czf_output` before its `tlast` change, `czf_dispatch`); `czf_core`, `czf_tx` and `czf_rx_framer` not run | `make gate-units` |
+| Gate level, each unit netlist started from X in Icarus | control outputs known after reset | 5 of 8 units pass, `czf_output` after its `tlast` change; `czf_core`, `czf_tx` and `czf_rx_framer` not run | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
 doc/synthesis.rst). Every run meets 1.875 ns. "Current" rows were synthesized
@@ -201,15 +202,17 @@ Each line is a failing test, a missed target or a part not yet built or run.
 - `czf_output_half` (the output unit with 128-bit lines) and
   `czf_funnel_stage` (one dispatcher lane funnel) are set up and have not
   been laid out, and no testbench runs the 128-bit output configuration.
-- Gate level: the whole layout configuration was not synthesized to a netlist
-  here (`make gate-synth` was stopped by the out-of-memory handler in `abc` on
-  the encoder), so `make gate` (the reset check from X of the whole top and
-  `e2e_layout_z64` on the whole netlist) has not run. `make gate-units` puts
-  eleven unit netlists in the RTL top (the encoder, the hunt correlators, the
-  QSN and the remaining units stay RTL). It passed on the RTL before the
-  transmit fixes of this release and has not run since. Its reset check from
-  X covers the register and profile netlists only, so the stream outputs'
-  reset state is not checked at gate level.
+- Gate level (`make gate-units`, doc/gate.rst): five of the eight ASAP7 unit
+  netlists have run `e2e_layout_z64` in the layout top and the reset check
+  from X (`czf_reset_sync`, `czf_regs`, `czf_profile`, `czf_output`,
+  `czf_dispatch`). `czf_core` (about one million cells) was synthesized but
+  not simulated, and `czf_tx` and `czf_rx_framer` were not synthesized, for
+  lack of memory and time beside the layouts. The top is never simulated as
+  one netlist, because one core alone is about a million cells. The reset
+  check found `m_axis_pay_tlast` unknown after reset, because it came from
+  unreset FIFO slots. The output unit now holds `tlast` low while `tvalid` is
+  low, and its new netlist passes the reset check, but the group with that
+  netlist has not run `e2e_layout_z64` again.
 - Formal: the flow from the dispatcher input (`make formal-chain`) is
   bounded at depth 18, covers only runs that start at a beat boundary and
   runs outside CI (about 11 minutes). The codeword flow proof in CI is
