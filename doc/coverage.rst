@@ -34,7 +34,7 @@ is not met, without failing the run.
      - Use
    * - ``make coverage``
      - Every suite on the coverage builds, then the report
-   * - ``make coverage-core`` (also ``-tx``, ``-framer``, ``-out``, ``-stats``, ``-top-layout``, ``-top``)
+   * - ``make coverage-core`` (also ``-core-reduced``, ``-tx``, ``-framer``, ``-out``, ``-stats``, ``-top-layout``, ``-top``)
      - One suite on its coverage build, counts in ``build/cover/data/<suite>/``
    * - ``make coverage-report``
      - Merge, annotate and check the counts already collected
@@ -47,7 +47,7 @@ is not met, without failing the run.
    * - ``COVER_MIN``
      - Minimum line and branch figure in percent (90)
    * - ``COVER_SUITES``
-     - Suites that ``make coverage-report`` requires and merges (all seven)
+     - Suites that ``make coverage-report`` requires and merges (all eight)
    * - ``COVER_TOP_LOCK``
      - Command placed in front of the full-size top-level run, for example
        ``flock`` on a lock file of a shared machine

@@ -317,8 +317,11 @@ including the few still in its pipeline.
 Limits
 ------
 
-* The testbench builds the full-size configuration only. The layout
-  configuration (``Z_MAX`` 64, two cores) is linted but not simulated.
+* The framer testbench builds the full-size configuration only. The layout
+  configuration (``Z_MAX`` 64, two cores) is linted and runs in the top-level
+  testbench, and of its units only the hunt group of its layout
+  (``make test-hunt-group``, eight start positions) has a testbench of its
+  own.
 * A hold in hunt is checked for the absence of a lock while held, not against
   the model, because the model hunts through the hold.
 * Both units meet 1.875 ns at the slow corner before placement, timed by
