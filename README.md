@@ -246,11 +246,9 @@ Each line is a failing test, a missed target or a part not yet built or run.
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
-- CI time: `.ci/run` on a clean clone of this release took 1,710 s on this
-  8-core machine beside a layout run, with the mutant pool held to three rows
-  at a time (`MUTANT_CI_JOBS=3`) and a compiler cache partly filled by an
-  earlier stopped run, so it is not a cold figure. It has not been timed on
-  a cold cache against the aim of half an hour.
-  `make test-top-long` (about 19 minutes) runs outside CI.
+- CI time: `.ci/run` on a clean clone of this tree, with an empty compiler
+  cache and an empty HOME, took 783 s on this 8-core machine beside one
+  layout run. That meets the aim of half an hour but not the ten minutes
+  that CI aims at. `make test-top-long` (about 19 minutes) runs outside CI.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
