@@ -34,7 +34,8 @@ the unit is chosen with ``CZF_UNIT``.
        at 25% and 0.45
    * - Timing repair
      - The flow's own, with its default buffer limit and no setup margin, and
-       a hold margin of 40 ps in ``czf_core_ctrl`` from its second attempt on
+       a hold margin of 30 to 60 ps in the units that ``syn/pnr/config.mk``
+       names, each with its reason
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
@@ -294,6 +295,17 @@ ports and the hold buffers of ``czf_qsn_stage`` belong to those constraints.
      - -10.4
      - 0
      - Fail, hold at ``BC`` on 37 outputs, every net routed
+     - ``make pnr-czf_core_ctrl``
+   * - ``czf_core_ctrl``
+     - Second attempt, hold repaired to 40 ps
+     - 31,101
+     - 0
+     - 35.7
+     - 75.7
+     - 566.0
+     - 10.2
+     - 0
+     - Pass, every net routed
      - ``make pnr-czf_core_ctrl``
    * - ``czf_output_half``
      - ``czf_output`` with 128-bit lines, otherwise the layout configuration,
@@ -626,7 +638,7 @@ The second attempt repairs hold to a margin of 40 ps in clock tree synthesis
 and global routing (``HOLD_SLACK_MARGIN``, set for this unit in
 ``syn/pnr/config.mk``), which covers the 27 ps that the outputs lost after
 global routing. It starts from the placement of the first attempt, and its
-figures so far are below.
+figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -643,13 +655,22 @@ figures so far are below.
      - 31,101
      - 4.0
      - 39.9
+   * - Final
+     - 31,101
+     - 35.7
+     - 10.2
 
 The hold repair of clock tree synthesis adds 231 buffers for 197 endpoints
 below the margin, and that of global routing 119 buffers for 85 more. Global
 routing again ends without overflow, at 18.5% of the routing resources, and
-its setup repair is the same as in the first attempt. The layout slot for this
-attempt came free at 05:40 UTC, and its detailed routing was still running
-when this was written, so it has no final figures and no check result yet.
+its setup repair is the same as in the first attempt. The detailed router took
+seven iterations (8,642, 1,039, 706, 21, 2, 2 and 0 violations), and the
+layout passes the check with WC +35.7/+75.7 ps and BC +566.0/+10.2 ps
+(setup/hold). The worst setup path at ``WC`` runs from the input
+``changed_word[9]`` to the output ``c_write[7]``, and the worst hold path at
+``BC`` from the ``layer_edge[39]`` register to the output ``issue_edge[40]``,
+so the margin of 40 ps again lost about 30 ps between global routing and the
+extracted parasitics.
 
 Reduced core and check-node slice
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1070,8 +1091,7 @@ Known limits
   and ``czf_tx_gearbox``. Each is far past the size of one layout here, even
   at the smallest configuration its testbench can run, and its logic is not a
   set of submodules that can be laid out between registers. ``czf_top`` only
-  connects the units. ``czf_core_ctrl`` passes only inside
-  ``czf_core_reduced_shell`` until its own layout passes.
+  connects the units.
 * ``czf_core_sched``, ``czf_core_unload`` and ``czf_core_check`` are laid out
   only in the reduced configuration, ``czf_cnu`` only as 8 of its 64 rows,
   ``czf_hunt`` only as a group of 8 start positions, and ``czf_rx_funnel``

@@ -4,7 +4,7 @@
 PNR_LAYOUTS = czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_funnel_stage czf_output czf_output_half
 PNR_LAYOUTS += czf_rx_check czf_rx_align czf_hunt_group czf_tx_short_plan
 PNR_LAYOUTS += czf_core_reduced czf_core_reduced_shell czf_cnu_stage czf_reset_sync czf_fifo
-PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage czf_hunt_group czf_rx_align czf_rx_check \
+PNR_UNITS ?= czf_regs czf_profile czf_qsn_stage czf_core_ctrl czf_hunt_group czf_rx_align czf_rx_check \
   czf_tx_short_plan czf_core_reduced_shell czf_cnu_stage czf_reset_sync
 PNR_WORK = $(abspath $(BUILD))/pnr
 PNR_CORES ?= 3

@@ -113,6 +113,7 @@ coverage and the design review.
 | Layout of `czf_regs`, whole, earlier port constraints | routed, no DRC, no negative slack | 12,794 cells, WC +260.5/+37.4 ps, BC +691.2/+26.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
 | Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, earlier port constraints | routed, no DRC, no negative slack | 24,074 cells, WC +20.7/+74.4 ps, BC +560.7/+33.2 ps, 0 DRC | `make pnr-czf_profile` |
 | Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, earlier port constraints | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps, 0 DRC | `make pnr-czf_qsn_stage` |
+| Layout of `czf_core_ctrl`, whole, second attempt | routed, no DRC, no negative slack | 31,101 cells, WC +35.7/+75.7 ps, BC +566.0/+10.2 ps, 0 DRC | `make pnr-czf_core_ctrl` |
 | Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16) | routed, no DRC, no negative slack | 11,392 cells, WC +269.2/+84.3 ps, BC +703.3/+13.6 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
 | Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers | routed, no DRC, no negative slack | 11,009 cells, WC +281.6/+97.7 ps, BC +1,152.9/+14.8 ps, 0 DRC | `make pnr-czf_cnu_stage` |
 | Layout of `czf_rx_check` with `czf_rx_funnel`, whole | routed, no DRC, no negative slack | 7,349 cells, WC +386.6/+119.6 ps, BC +817.5/+40.2 ps, 0 DRC | `make pnr-czf_rx_check` |
@@ -188,14 +189,10 @@ Each line is a failing test, a missed target or a part not yet built or run.
   limit. `czf_core_sched`, `czf_core_unload` and `czf_core_check` pass only in
   the reduced configuration, `czf_cnu` only as 8 of its 64 rows and
   `czf_hunt` only as 8 start positions.
-- Layout of `czf_core_ctrl` whole: its first attempt with the current port
-  constraints routed with 0 DRC and WC +30.7/+54.8 ps but missed hold at BC by
-  10.4 ps on the `unload_desc` outputs. The second attempt, which repairs hold
-  to a margin of 40 ps, had not finished at this landing.
 - Layout port constraints: the virtual port clock carries 230 ps of insertion
   delay at both corners, the figure of WC, while the routed clock trees have
   about 100 to 130 ps at BC. Output hold at BC is therefore about 100 ps
-  stricter than a chip would make it, and six layouts repair hold to a margin
+  stricter than a chip would make it, and eight layouts repair hold to a margin
   of 30 to 60 ps (`syn/pnr/config.mk`). The layouts of `czf_regs`,
   `czf_profile` and `czf_qsn_stage` ran under the earlier constraints and
   have not run again, so `make pnr` has not run as a whole.
