@@ -243,7 +243,7 @@ the flow's ``synth_stat.txt`` and include the macros.
      - 141 s
      - Failed before the ``tlast`` change (``m_axis_pay_tlast`` stayed X),
        passes after it
-     - Pass (``control``), before the ``tlast`` change
+     - Pass (``control``), before and after the ``tlast`` change
    * - ``czf_dispatch``
      - 258,434
      - 469 s
@@ -316,8 +316,8 @@ Known issues
   The RTL simulations could not show it, because Verilator starts every flop
   at a random known value. ``czf_output`` now drives ``tlast`` low while
   ``tvalid`` is low, and ``make gate-reset-czf_output`` passes on its new
-  netlist. The ``control`` group has not run ``e2e_layout_z64`` with that
-  netlist.
+  netlist, and the ``control`` group passes ``e2e_layout_z64`` with it
+  (``make gate-units-control``).
 * Of the eight unit netlists, five (``czf_reset_sync``, ``czf_regs``,
   ``czf_profile``, ``czf_output``, ``czf_dispatch``) have run
   ``e2e_layout_z64`` and the reset check. ``czf_core`` was

@@ -121,7 +121,7 @@ coverage and the design review.
 | Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers | routed, no DRC, no negative slack | 11,027 cells, WC +860.0/+100.5 ps, BC +1,295.0/+3.4 ps, 0 DRC | `make pnr-czf_hunt_group` |
 | Layout of `czf_tx_short_plan`, whole | routed, no DRC, no negative slack | 5,980 cells, WC +41.7/+82.8 ps, BC +589.2/+26.1 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
 | Layout of `czf_reset_sync`, whole | routed, no DRC, no negative slack | 96 cells, WC +1,206.2/+90.6 ps, BC +1,265.7/+42.5 ps, 0 DRC | `make pnr-czf_reset_sync` |
-| Gate level, ASAP7 netlists of the layout flow's synthesis in the layout top, `e2e_layout_z64` | every unit passes against the model | 5 of 8 units pass (`czf_reset_sync`, `czf_regs`, `czf_profile`, `czf_output` before its `tlast` change, `czf_dispatch`); `czf_core`, `czf_tx` and `czf_rx_framer` not run | `make gate-units` |
+| Gate level, ASAP7 netlists of the layout flow's synthesis in the layout top, `e2e_layout_z64` | every unit passes against the model | 5 of 8 units pass (`czf_reset_sync`, `czf_regs`, `czf_profile`, `czf_output`, `czf_dispatch`); `czf_core`, `czf_tx` and `czf_rx_framer` not run | `make gate-units` |
 | Gate level, each unit netlist started from X in Icarus | control outputs known after reset | 5 of 8 units pass, `czf_output` after its `tlast` change; `czf_core`, `czf_tx` and `czf_rx_framer` not run | `make gate-units` |
 
 Synthesis at the slow corner against 1.875 ns (`make synth`, details in
@@ -208,8 +208,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
   one netlist, because one core alone is about a million cells. The reset
   check found `m_axis_pay_tlast` unknown after reset, because it came from
   unreset FIFO slots. The output unit now holds `tlast` low while `tvalid` is
-  low, and its new netlist passes the reset check, but the group with that
-  netlist has not run `e2e_layout_z64` again.
+  low, and its new netlist passes the reset check and `e2e_layout_z64` with
+  the register, profile and reset netlists (`make gate-units-control`).
 - Formal: the flow from the dispatcher input (`make formal-chain`) is
   bounded at depth 18, covers only runs that start at a beat boundary and
   runs outside CI (about 11 minutes). The codeword flow proof in CI is
