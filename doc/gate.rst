@@ -299,13 +299,14 @@ available, and their make rules are in place:
 
 * The reset check of ``czf_core`` needs more than 3.5 GB in the Icarus
   compile (a run capped there stopped with ``std::bad_alloc``), and the run
-  through ``GATE_WRAP`` did not get the shared slot in time. The Verilator
+  without that cap could not be started beside the other large jobs. The
+  ``czf_core`` netlist of that run also predates the Q buffer of eight
+  entries, so it must be synthesized again. The Verilator
   build of the ``core`` group, with two instances of the million-cell
   netlist, was not started.
 * The synthesis of ``czf_tx`` was stopped after 44 minutes, 35 of them in
-  the flow's ``abc`` step, to free the shared slot at the end of the session.
-  The synthesis of ``czf_rx_framer`` reached the slot only then and was
-  stopped at once. The ``transmit`` and ``receive`` groups
+  the flow's ``abc`` step, for lack of time. The synthesis of
+  ``czf_rx_framer`` was stopped as soon as it started, for the same reason. The ``transmit`` and ``receive`` groups
   and their reset checks have therefore not run.
 
 Known issues
