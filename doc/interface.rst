@@ -182,8 +182,8 @@ side starts begins at bit 0 of a new line beat.
 The line is the only limit on the rate. While payload is offered every cycle
 and ``m_axis_txc_tready`` is high, ``m_axis_txc_tvalid`` is high every cycle
 for every profile, and ``s_axis_txp_tready`` is low only while the line is
-busy with parity. At ``Z = 256`` a codeword takes ``kb`` payload beats and
-``mb`` parity beats.
+busy with parity or the alignment word. At ``Z = 256`` a codeword takes ``kb``
+payload beats and ``mb`` parity beats.
 
 The encoder computes the parity of each codeword so that every check of the
 profile is satisfied. With the row accumulators ``lambda_i`` (the XOR of the
@@ -203,7 +203,8 @@ counts as reached while the side waits for the first payload of the next
 superframe and has formed none of that superframe's line bits. A clear of
 ``TX_ENABLE`` in that wait stops the side at once, and setting it again
 afterwards starts a new superframe at bit 0 of a new line beat.
-``STATUS.TX_IDLE`` is high while the transmit side is stopped.
+``STATUS.TX_IDLE`` is high while the transmit side is stopped and its last
+line beat has been transferred.
 
 Receive framer
 --------------
