@@ -430,9 +430,9 @@ been written since reset hold unknown values, so you must write every entry
 that the header makes used.
 
 After reset a loader writes the default code into profile 0, marks it valid and
-makes it active on both sides. Profiles 1 to 3 have all header fields zero and
-status ``UNCOMMITTED``. The default code has Z = 256, ``mb`` = 8, ``nb`` = 40,
-160 circulants and an iteration limit of 8. Its tables are generated into
+makes it active on both sides. Profiles 1 to 3 have all header fields, the row
+weights included, zero and status ``UNCOMMITTED``. The default code has Z = 256,
+``mb`` = 8, ``nb`` = 40, 160 circulants and an iteration limit of 8. Its tables are generated into
 ``rtl/czf_default_code_pkg.sv`` and ``dv/model/czf_default_code.h``, and the
 default code document describes how they were built. A build whose ``Z_MAX``
 is below 256 cannot use the default code, and starts without an active profile
@@ -480,9 +480,9 @@ All registers are 32 bits. Unlisted bits read as zero and are ignored on write.
 An access to an unmapped address completes with ``pslverr`` high and reads zero.
 A write to a read-only register is refused with ``pslverr``, and a read of a
 write-only register returns zero without an error. A refused write changes
-nothing. Register reads complete in the access phase
-(no wait states) except profile entries, which take one wait state. From reset
-until the default profile is loaded, ``pready`` stays low.
+nothing. Every access completes in the access phase (no wait states), except a
+read of a profile entry, which takes one wait state. From reset until the
+default profile is loaded, ``pready`` stays low.
 
 .. list-table::
    :header-rows: 1
@@ -506,17 +506,20 @@ until the default profile is loaded, ``pready`` stays low.
    * - 0x000C
      - ``STATUS``
      - RO
-     - 1:0 ``RX_STATE`` (0 off, 1 hunt, 2 presync, 3 lock), 2 ``LOCKED``,
-       3 ``TX_IDLE``, 4 ``RX_IDLE``, 5 ``TX_SWITCH_PENDING``,
-       6 ``RX_SWITCH_PENDING``, 7 ``READY``, 9:8 ``TX_ACTIVE``,
-       11:10 ``TX_PENDING``, 13:12 ``RX_ACTIVE``, 15:14 ``RX_PENDING``,
-       16 ``VALIDATOR_BUSY``, 17 ``TX_NO_PROFILE``, 18 ``RX_NO_PROFILE``
+     - 1:0 ``RX_STATE`` (0 off, 1 hunt, 2 presync, 3 lock),
+       2 ``LOCKED`` (``RX_STATE`` is 3), 3 ``TX_IDLE``, 4 ``RX_IDLE``,
+       5 ``TX_SWITCH_PENDING``, 6 ``RX_SWITCH_PENDING``, 7 ``READY``,
+       9:8 ``TX_ACTIVE``, 11:10 ``TX_PENDING`` (0 when no switch is pending),
+       13:12 ``RX_ACTIVE``, 15:14 ``RX_PENDING`` (0 when no switch is
+       pending), 16 ``VALIDATOR_BUSY``, 17 ``TX_NO_PROFILE``,
+       18 ``RX_NO_PROFILE``
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
      - 0 ``LOCK_GAINED``, 1 ``LOCK_LOST``, 2 ``UNCORRECTABLE`` (set at the last
-       beat of an uncorrectable codeword's packet), 3 ``VALIDATION_DONE``,
-       4 ``RX_SWITCH_DONE``, 5 ``TX_SWITCH_DONE``
+       beat of an uncorrectable codeword's packet), 3 ``VALIDATION_DONE``
+       (set when a validation ends, whatever its status), 4 ``RX_SWITCH_DONE``,
+       5 ``TX_SWITCH_DONE``
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -534,7 +537,7 @@ until the default profile is loaded, ``pready`` stays low.
      - ``SELECT_STATUS``
      - RO
      - 1:0 result of the last select write (0 accepted, 1 ``NOT_VALID``,
-       2 ``ALIGN_TOO_LONG``, 3 ``PENDING``)
+       2 ``ALIGN_TOO_LONG``, 3 ``PENDING``), reads 0 until the first select
    * - 0x0030
      - ``FRAMER_CFG``
      - RW
@@ -591,9 +594,10 @@ the shadows, so a set read after one snapshot is coherent. An event in the same
 cycle as the snapshot may fall on either side of it, but it is counted exactly
 once over successive snapshots. ``CMD.STATS_CLEAR`` zeroes every counter. An
 event in the same cycle as the clear is counted after it. Both may be written
-together, in which case the snapshot takes the values before the clear. An
-iteration count outside 1 to 16 cannot occur, and would fall in no bin. The
-loading of the default profile after reset raises no interrupt cause.
+together, in which case the snapshot takes the values before the clear. The
+``STAT_*`` addresses read 0 until the first snapshot. An iteration count
+outside 1 to 16 cannot occur, and would fall in no bin. The loading of the
+default profile after reset raises no interrupt cause.
 
 Profile window, at offset from the profile's base:
 
