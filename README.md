@@ -92,8 +92,8 @@ coverage and the design review.
 |---|---|---|---|
 | Cycles per iteration, default code | at most 30 (aim 28) | 30 | `make test-core` |
 | Core time per default codeword at 8 iterations, failing or corrected in iteration 8 | at most 261 (aim 240) | 253 cycles | `make test-core` |
-| Payload throughput, 64 default codewords at 8 iterations | at least 100 Gb/s | 105 Gb/s | `make test-top` |
-| Payload throughput, 64 default codewords corrected in iteration 8 | at least 100 Gb/s | 105 Gb/s | `make test-top` |
+| Payload throughput, 64 default codewords at 8 iterations, from the last beat of the first packet to the last beat of the 64th, input at the full rate | at least 100 Gb/s | 105 Gb/s | `make test-top` |
+| Payload throughput, 64 default codewords corrected in iteration 8, same window and input | at least 100 Gb/s | 105 Gb/s | `make test-top` |
 | Latency, last LLR to last payload bit, input at 125 Gb/s | at most 320 cycles | 301 cycles (worst 400 at the full input rate) | `make test-top` |
 | Latency, codewords corrected in iteration 8 | at most 320 cycles | 301 cycles | `make test-top` |
 | Bit-exact model against floating-point sum-product at FER 1e-2 | within 0.3 dB | 0.10 dB | `make accuracy` |
