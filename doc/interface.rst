@@ -210,8 +210,16 @@ Receive framer
 --------------
 
 The framer works on the sign bits of the incoming LLRs (sign bit 1 is a line
-bit of 1). Line bit positions count from the first beat accepted after the
-receive side starts, 256 per beat.
+bit of 1). Line bit positions count 256 per beat from the first beat that
+``s_axis_llr`` transfers after the access phase of the ``CTRL`` write that sets
+``RX_ENABLE``. That beat holds position 0, and a beat transferred in the access
+phase itself is discarded. This holds when the write finds ``STATUS.RX_IDLE``
+high and no receive switch pending. A side that is enabled while its switch is
+pending starts when the switch ends, and position 0 is then the first beat
+transferred on or after the rising edge of ``clk`` that sets
+``IRQ_STATUS.RX_SWITCH_DONE``. A side that is enabled again while ``RX_IDLE``
+is still low after a disable discards input until the framer has emptied, so
+you should wait for ``RX_IDLE`` first.
 
 .. list-table::
    :header-rows: 1
@@ -259,11 +267,21 @@ delivered as -15, so every LLR the decoders see lies in -15 to +15.
 
 Clearing ``RX_ENABLE`` takes effect at once in hunt and presync, and at the end
 of the superframe being delivered in lock (the last one whose alignment word has
-been checked). Line positions count again from 0 when the side is enabled
-again. Setting it again before that
-boundary cancels the stop. Disabling is not a loss of lock. ``STATUS.RX_IDLE``
-is high once the framer is off and holds no data. Codewords already delivered
-keep the alignment length they were delivered with.
+been checked). Setting it again before that boundary cancels the stop.
+Disabling is not a loss of lock. ``STATUS.RX_IDLE`` is high once the framer is
+off and holds no data. Codewords already delivered keep the alignment length
+they were delivered with.
+
+At the ports, an alignment word counts as checked in lock when six beats after
+the beat that completes it have been transferred on ``s_axis_llr`` up to and
+including the access phase of the ``CTRL`` write that clears ``RX_ENABLE``, or
+of an accepted ``RX_SELECT`` write. It does not count when the beat that
+completes it was transferred fewer than five cycles before that access phase
+(fewer than four for a select), or later. In between, either can happen,
+because the check travels with the beat through a pipeline that stalls when
+the decoders cannot take more. With input transferred every cycle and no
+stall, the word counts exactly when the beat that holds its first bit was
+transferred at least six cycles before the access phase (five for a select).
 
 After reset the settings are: alignment word ``5A0F3C96E1D24B87C3A569F01E2DB478``
 (``AW_WORD3`` to ``AW_WORD0``), ``AW_LEN`` 64, ``TOLERANCE`` 8, ``PRESYNC`` 2
@@ -452,14 +470,16 @@ the active profile performs a full switch. ``STATUS.TX_ACTIVE`` and
 clears and the switch-done cause is set when loading ends. Committing a valid
 profile that is not in use is accepted and validates it again.
 
-A receive switch waits for the end of the superframe being delivered, holds the
-framer there with ``s_axis_llr_tready`` low, waits until every codeword already
-delivered has left the framer and the dispatcher and every core is idle with an
-empty input buffer, loads the new profile into every core and resumes. When the
-framer is not in lock there is no boundary to wait for, and it is held in hunt
-(input accepted and discarded) until the cores drain. Hunting then starts again
-from position 0 at the next beat, as after an enable. Codewords decoded before
-the switch are released with their own profile's length and alignment bits.
+A receive switch waits for the end of the superframe being delivered (the last
+one whose alignment word was checked before the select, see Receive framer),
+holds the framer there with ``s_axis_llr_tready`` low, waits until every
+codeword already delivered has left the framer and the dispatcher and every core
+is idle with an empty input buffer, loads the new profile into every core and
+resumes. When the framer is not in lock there is no boundary to wait for, and
+it is held in hunt (input accepted and discarded) until the cores drain.
+Hunting then starts again from position 0 at the next beat, as after an enable.
+Codewords decoded before the switch are released with their own profile's
+length and alignment bits.
 After the switch the framer expects the next alignment word at the boundary it
 stopped at and uses the new superframe length from there on.
 
