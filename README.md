@@ -103,7 +103,8 @@ coverage and the design review.
 | Alignment word at every bit offset, AW_LEN 32 and 128 | every offset | 256 of 256 at both lengths | `make test-top-long` |
 | Transmit line busy while payload is offered, Z = 17, 64, 100, 256 and n = 128, 136, 192, 255, 256, and from the first beat after an enable | every cycle | every cycle | `make test-tx`, `make test-top` |
 | Transmit line against the model with payload gaps and line stalls, Z = 17 and n = 306, and stops with a slow payload source | bit for bit, idle after every stop | passes (`n306_gaps`, `slow_source_stops`) | `make test-tx` |
-| Receive input rate, Z = 32, 60, 64, 100, 128 | every cycle | 1.000 beats per cycle | `make test-framer`, `make test-top` |
+| Receive input rate in lock, framer and dispatcher with stand-in cores that take a codeword within a few cycles, Z = 32 (nb = 24), 60 (nb = 13), 64 (nb = 16), 100 (nb = 20) and 128 (nb = 16), from lock to the 400th codeword | every cycle | 1.000 line beats per cycle | `make test-framer` |
+| Receive input rate in lock at the top level, six cores, clean input, Z = 64 (nb = 32) and 128 (nb = 16), from the lock superframe to the end of 40 superframes | every cycle | 1.000 beats per cycle | `make test-top` |
 | Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (629 of 629, 12 excluded with reasons) | `make coverage` |
 | Branch coverage of `rtl/` | at least 90% | 99.70% (1,013 of 1,016, 4 excluded with reasons) | `make coverage` |
 | Named cover points of the test plan | every point hit | 183 of 183 | `make coverage` |
@@ -248,7 +249,12 @@ Each line is a failing test, a missed target or a part not yet built or run.
   256 x ceil(nb/8), because the dispatcher writes at most eight blocks of one
   codeword per cycle, and by up to about 10% for some profiles with Z from 33
   to 56, depending on the alignment offset (`rate_z40_window`: 0.962 line
-  beats per cycle, `make test-framer`).
+  beats per cycle, `make test-framer`). At the top level the six cores, not
+  the framer, limit profiles with short codewords. They take a Z = 32,
+  nb = 24 profile and a Z = 60, nb = 13 profile below the line rate even at
+  one iteration of clean input, by an amount that depends on the circulants.
+  The interface specification allows this, and no case of `make test-top`
+  measures these profiles.
 - In the layout configuration the transmit line misses the line rate for long
   profiles at Z = 17 to 30 and 33 to 56 (72% at Z = 17, nb = 20, case
   `rate_tx_z17` run on the layout build, as the transmit document describes).
@@ -266,9 +272,12 @@ Each line is a failing test, a missed target or a part not yet built or run.
   those events). The transmit switch is checked against a bound of four
   beats, and the transmit payload intake rate is printed, not checked. The
   interface specification gives no latency from an event to its interrupt
-  cause and no value for `TX_PENDING` and `RX_PENDING` without a pending
-  switch or for the snapshot registers before the first snapshot, so no test
-  checks them.
+  cause, so no test checks it. `TX_PENDING` and `RX_PENDING` without a
+  pending switch are checked only after reset (`ctrl_register_map`). No case
+  offers an LLR beat in the access phase of the write that enables the
+  receive side, and none checks at which superframe a disable or a select in
+  lock takes effect against the cycle rules of the interface specification
+  (`mode_rx_enable_toggle` accepts any whole-superframe prefix).
 - The address checks of the RAM wrapper fire in the first power-up cycle of
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
