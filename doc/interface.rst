@@ -194,17 +194,33 @@ blocks are ``p = XOR of all lambda_i`` for block ``kb``, then
 ``kb+1+i`` holds ``q_i``. Any parity that satisfies all checks is the same
 parity, so the model may compute it in any way.
 
-Clearing ``TX_ENABLE`` takes effect at the next transmit superframe boundary:
-the current superframe is completed, which needs its payload, and the side
-then stops. Line bits after the end of that superframe in its last beat are
-zero. Payload bits left in a partly used payload beat are discarded. Setting
-``TX_ENABLE`` again before the boundary cancels the stop. The boundary also
-counts as reached while the side waits for the first payload of the next
-superframe and has formed none of that superframe's line bits. A clear of
-``TX_ENABLE`` in that wait stops the side at once, and setting it again
-afterwards starts a new superframe at bit 0 of a new line beat.
-``STATUS.TX_IDLE`` is high while the transmit side is stopped and its last
-line beat has been transferred.
+Clearing ``TX_ENABLE`` stops the side at a transmit superframe boundary. The
+superframe before the boundary is completed, which needs its payload, and the
+line bits after its end in its last beat are zero. Payload bits left in a
+partly used payload beat are discarded. ``STATUS.TX_IDLE`` is high while the
+transmit side is stopped and its last line beat has been transferred.
+
+A clear of ``TX_ENABLE`` or an accepted ``TX_SELECT`` write acts at a boundary
+when it completes before the cycle in which ``s_axis_txp`` transfers the beat
+that holds the first payload bit of the superframe after that boundary. When it
+completes after that cycle, it acts at the boundary after. In that cycle
+itself, a clear still acts at the boundary and a select acts at the boundary
+after. This holds whatever ``m_axis_txc_tready`` does. While every payload bit
+of a superframe has been transferred and the first one of the next has not, a
+clear or a select therefore acts at once, and the side does not wait for more
+payload.
+
+Setting ``TX_ENABLE`` again cancels a clear when the set completes no later
+than the cycle in which ``s_axis_txp`` transfers the beat that holds the last
+payload bit of the superframe before the boundary. The next superframe then
+follows with no gap, and no payload bit is lost. After that cycle a set does
+not cancel the stop, and the side stops at the boundary and starts again with
+a new superframe at bit 0 of a new line beat.
+
+Payload beats that were taken before the side starts count as transferred in
+the cycle in which the set completes. After a switch, payload beats taken while
+the profile was loaded count as transferred in the cycle before the one at
+whose end ``IRQ_STATUS.TX_SWITCH_DONE`` is set.
 
 Receive framer
 --------------
@@ -483,8 +499,9 @@ length and alignment bits.
 After the switch the framer expects the next alignment word at the boundary it
 stopped at and uses the new superframe length from there on.
 
-A transmit switch waits for the next transmit superframe boundary, lets the
-encoder finish that superframe, loads the new profile and resumes. The line
+A transmit switch waits for the transmit superframe boundary given under
+Transmit path, lets the encoder finish the superframe before it, loads the new
+profile and resumes. The line
 bit stream stays contiguous across the switch, so the new profile's first
 superframe follows the last old one with no gap. ``m_axis_txc`` may pause while
 the profile is loaded. When the side is stopped the switch completes without
@@ -705,8 +722,8 @@ Rules where requests meet
        and no switch pending
      - Refused with ``pslverr``
    * - Enable cleared in mid-traffic
-     - Takes effect at the side's next superframe boundary (at once in hunt
-       and presync), as described above
+     - Takes effect at a superframe boundary of the side (at once in hunt and
+       presync), as given under Transmit path and Receive framer
    * - Snapshot or clear while counters update
      - As described under Registers
    * - Interrupt cause set in the same cycle as a write of 1 to clear it
