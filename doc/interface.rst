@@ -465,12 +465,13 @@ that the header makes used.
 
 After reset a loader writes the default code into profile 0, marks it valid and
 makes it active on both sides. Profiles 1 to 3 have all header fields, the row
-weights included, zero and status ``UNCOMMITTED``. The default code has Z = 256,
-``mb`` = 8, ``nb`` = 40, 160 circulants and an iteration limit of 8. Its tables are generated into
-``rtl/czf_default_code_pkg.sv`` and ``dv/model/czf_default_code.h``, and the
-default code document describes how they were built. A build whose ``Z_MAX``
-is below 256 cannot use the default code, and starts without an active profile
-as described under Layout configuration.
+weights included, zero and status ``UNCOMMITTED``. The default code has
+Z = 256, ``mb`` = 8, ``nb`` = 40, 160 circulants and an iteration limit of 8.
+Its tables are generated into ``rtl/czf_default_code_pkg.sv`` and
+``dv/model/czf_default_code.h``, and the default code document describes how
+they were built. A build whose ``Z_MAX`` is below 256 cannot use the default
+code, and starts without an active profile as described under Layout
+configuration.
 
 Profile switching
 -----------------
@@ -495,17 +496,16 @@ resumes. When the framer is not in lock there is no boundary to wait for, and
 it is held in hunt (input accepted and discarded) until the cores drain.
 Hunting then starts again from position 0 at the next beat, as after an enable.
 Codewords decoded before the switch are released with their own profile's
-length and alignment bits.
-After the switch the framer expects the next alignment word at the boundary it
-stopped at and uses the new superframe length from there on.
+length and alignment bits. After the switch the framer expects the next
+alignment word at the boundary it stopped at and uses the new superframe length
+from there on.
 
 A transmit switch waits for the transmit superframe boundary given under
 Transmit path, lets the encoder finish the superframe before it, loads the new
-profile and resumes. The line
-bit stream stays contiguous across the switch, so the new profile's first
-superframe follows the last old one with no gap. ``m_axis_txc`` may pause while
-the profile is loaded. When the side is stopped the switch completes without
-waiting.
+profile and resumes. The line bit stream stays contiguous across the switch, so
+the new profile's first superframe follows the last old one with no gap.
+``m_axis_txc`` may pause while the profile is loaded. When the side is stopped
+the switch completes without waiting.
 
 Each completed switch sets its interrupt cause. A side that is enabled while
 its own switch is pending starts after the switch.
