@@ -182,8 +182,8 @@ side starts begins at bit 0 of a new line beat.
 The line is the only limit on the rate. While payload is offered every cycle
 and ``m_axis_txc_tready`` is high, ``m_axis_txc_tvalid`` is high every cycle
 for every profile, and ``s_axis_txp_tready`` is low only while the line is
-busy with parity. At ``Z = 256`` a codeword takes ``kb`` payload beats and
-``mb`` parity beats.
+busy with parity or the alignment word. At ``Z = 256`` a codeword takes ``kb``
+payload beats and ``mb`` parity beats.
 
 The encoder computes the parity of each codeword so that every check of the
 profile is satisfied. With the row accumulators ``lambda_i`` (the XOR of the
@@ -194,23 +194,48 @@ blocks are ``p = XOR of all lambda_i`` for block ``kb``, then
 ``kb+1+i`` holds ``q_i``. Any parity that satisfies all checks is the same
 parity, so the model may compute it in any way.
 
-Clearing ``TX_ENABLE`` takes effect at the next transmit superframe boundary:
-the current superframe is completed, which needs its payload, and the side
-then stops. Line bits after the end of that superframe in its last beat are
-zero. Payload bits left in a partly used payload beat are discarded. Setting
-``TX_ENABLE`` again before the boundary cancels the stop. The boundary also
-counts as reached while the side waits for the first payload of the next
-superframe and has formed none of that superframe's line bits. A clear of
-``TX_ENABLE`` in that wait stops the side at once, and setting it again
-afterwards starts a new superframe at bit 0 of a new line beat.
-``STATUS.TX_IDLE`` is high while the transmit side is stopped.
+Clearing ``TX_ENABLE`` stops the side at a transmit superframe boundary. The
+superframe before the boundary is completed, which needs its payload, and the
+line bits after its end in its last beat are zero. Payload bits left in a
+partly used payload beat are discarded. ``STATUS.TX_IDLE`` is high while the
+transmit side is stopped and its last line beat has been transferred.
+
+A clear of ``TX_ENABLE`` or an accepted ``TX_SELECT`` write acts at a boundary
+when it completes before the cycle in which ``s_axis_txp`` transfers the beat
+that holds the first payload bit of the superframe after that boundary. When it
+completes after that cycle, it acts at the boundary after. In that cycle
+itself, a clear still acts at the boundary and a select acts at the boundary
+after. This holds whatever ``m_axis_txc_tready`` does. While every payload bit
+of a superframe has been transferred and the first one of the next has not, a
+clear or a select therefore acts at once, and the side does not wait for more
+payload.
+
+Setting ``TX_ENABLE`` again cancels a clear when the set completes no later
+than the cycle in which ``s_axis_txp`` transfers the beat that holds the last
+payload bit of the superframe before the boundary. The next superframe then
+follows with no gap, and no payload bit is lost. After that cycle a set does
+not cancel the stop, and the side stops at the boundary and starts again with
+a new superframe at bit 0 of a new line beat.
+
+Payload beats that were taken before the side starts count as transferred in
+the cycle in which the set completes. After a switch, payload beats taken while
+the profile was loaded count as transferred in the cycle before the one at
+whose end ``IRQ_STATUS.TX_SWITCH_DONE`` is set.
 
 Receive framer
 --------------
 
 The framer works on the sign bits of the incoming LLRs (sign bit 1 is a line
-bit of 1). Line bit positions count from the first beat accepted after the
-receive side starts, 256 per beat.
+bit of 1). Line bit positions count 256 per beat from the first beat that
+``s_axis_llr`` transfers after the access phase of the ``CTRL`` write that sets
+``RX_ENABLE``. That beat holds position 0, and a beat transferred in the access
+phase itself is discarded. This holds when the write finds ``STATUS.RX_IDLE``
+high and no receive switch pending. A side that is enabled while its switch is
+pending starts when the switch ends, and position 0 is then the first beat
+transferred on or after the rising edge of ``clk`` that sets
+``IRQ_STATUS.RX_SWITCH_DONE``. A side that is enabled again while ``RX_IDLE``
+is still low after a disable discards input until the framer has emptied, so
+you should wait for ``RX_IDLE`` first.
 
 .. list-table::
    :header-rows: 1
@@ -258,11 +283,21 @@ delivered as -15, so every LLR the decoders see lies in -15 to +15.
 
 Clearing ``RX_ENABLE`` takes effect at once in hunt and presync, and at the end
 of the superframe being delivered in lock (the last one whose alignment word has
-been checked). Line positions count again from 0 when the side is enabled
-again. Setting it again before that
-boundary cancels the stop. Disabling is not a loss of lock. ``STATUS.RX_IDLE``
-is high once the framer is off and holds no data. Codewords already delivered
-keep the alignment length they were delivered with.
+been checked). Setting it again before that boundary cancels the stop.
+Disabling is not a loss of lock. ``STATUS.RX_IDLE`` is high once the framer is
+off and holds no data. Codewords already delivered keep the alignment length
+they were delivered with.
+
+At the ports, an alignment word counts as checked in lock when six beats after
+the beat that completes it have been transferred on ``s_axis_llr`` up to and
+including the access phase of the ``CTRL`` write that clears ``RX_ENABLE``, or
+of an accepted ``RX_SELECT`` write. It does not count when the beat that
+completes it was transferred fewer than five cycles before that access phase
+(fewer than four for a select), or later. In between, either can happen,
+because the check travels with the beat through a pipeline that stalls when
+the decoders cannot take more. With input transferred every cycle and no
+stall, the word counts exactly when the beat that holds its first bit was
+transferred at least six cycles before the access phase (five for a select).
 
 After reset the settings are: alignment word ``5A0F3C96E1D24B87C3A569F01E2DB478``
 (``AW_WORD3`` to ``AW_WORD0``), ``AW_LEN`` 64, ``TOLERANCE`` 8, ``PRESYNC`` 2
@@ -429,13 +464,14 @@ been written since reset hold unknown values, so you must write every entry
 that the header makes used.
 
 After reset a loader writes the default code into profile 0, marks it valid and
-makes it active on both sides. Profiles 1 to 3 have all header fields zero and
-status ``UNCOMMITTED``. The default code has Z = 256, ``mb`` = 8, ``nb`` = 40,
-160 circulants and an iteration limit of 8. Its tables are generated into
-``rtl/czf_default_code_pkg.sv`` and ``dv/model/czf_default_code.h``, and the
-default code document describes how they were built. A build whose ``Z_MAX``
-is below 256 cannot use the default code, and starts without an active profile
-as described under Layout configuration.
+makes it active on both sides. Profiles 1 to 3 have all header fields, the row
+weights included, zero and status ``UNCOMMITTED``. The default code has
+Z = 256, ``mb`` = 8, ``nb`` = 40, 160 circulants and an iteration limit of 8.
+Its tables are generated into ``rtl/czf_default_code_pkg.sv`` and
+``dv/model/czf_default_code.h``, and the default code document describes how
+they were built. A build whose ``Z_MAX`` is below 256 cannot use the default
+code, and starts without an active profile as described under Layout
+configuration.
 
 Profile switching
 -----------------
@@ -451,23 +487,25 @@ the active profile performs a full switch. ``STATUS.TX_ACTIVE`` and
 clears and the switch-done cause is set when loading ends. Committing a valid
 profile that is not in use is accepted and validates it again.
 
-A receive switch waits for the end of the superframe being delivered, holds the
-framer there with ``s_axis_llr_tready`` low, waits until every codeword already
-delivered has left the framer and the dispatcher and every core is idle with an
-empty input buffer, loads the new profile into every core and resumes. When the
-framer is not in lock there is no boundary to wait for, and it is held in hunt
-(input accepted and discarded) until the cores drain. Hunting then starts again
-from position 0 at the next beat, as after an enable. Codewords decoded before
-the switch are released with their own profile's length and alignment bits.
-After the switch the framer expects the next alignment word at the boundary it
-stopped at and uses the new superframe length from there on.
+A receive switch waits for the end of the superframe being delivered (the last
+one whose alignment word was checked before the select, see Receive framer),
+holds the framer there with ``s_axis_llr_tready`` low, waits until every
+codeword already delivered has left the framer and the dispatcher and every core
+is idle with an empty input buffer, loads the new profile into every core and
+resumes. When the framer is not in lock there is no boundary to wait for, and
+it is held in hunt (input accepted and discarded) until the cores drain.
+Hunting then starts again from position 0 at the next beat, as after an enable.
+Codewords decoded before the switch are released with their own profile's
+length and alignment bits. After the switch the framer expects the next
+alignment word at the boundary it stopped at and uses the new superframe length
+from there on.
 
-A transmit switch waits for the next transmit superframe boundary, lets the
-encoder finish that superframe, loads the new profile and resumes. The line
-bit stream stays contiguous across the switch, so the new profile's first
-superframe follows the last old one with no gap. ``m_axis_txc`` may pause while
-the profile is loaded. When the side is stopped the switch completes without
-waiting.
+A transmit switch waits for the transmit superframe boundary given under
+Transmit path, lets the encoder finish the superframe before it, loads the new
+profile and resumes. The line bit stream stays contiguous across the switch, so
+the new profile's first superframe follows the last old one with no gap.
+``m_axis_txc`` may pause while the profile is loaded. When the side is stopped
+the switch completes without waiting.
 
 Each completed switch sets its interrupt cause. A side that is enabled while
 its own switch is pending starts after the switch.
@@ -479,9 +517,9 @@ All registers are 32 bits. Unlisted bits read as zero and are ignored on write.
 An access to an unmapped address completes with ``pslverr`` high and reads zero.
 A write to a read-only register is refused with ``pslverr``, and a read of a
 write-only register returns zero without an error. A refused write changes
-nothing. Register reads complete in the access phase
-(no wait states) except profile entries, which take one wait state. From reset
-until the default profile is loaded, ``pready`` stays low.
+nothing. Every access completes in the access phase (no wait states), except a
+read of a profile entry, which takes one wait state. From reset until the
+default profile is loaded, ``pready`` stays low.
 
 .. list-table::
    :header-rows: 1
@@ -505,17 +543,20 @@ until the default profile is loaded, ``pready`` stays low.
    * - 0x000C
      - ``STATUS``
      - RO
-     - 1:0 ``RX_STATE`` (0 off, 1 hunt, 2 presync, 3 lock), 2 ``LOCKED``,
-       3 ``TX_IDLE``, 4 ``RX_IDLE``, 5 ``TX_SWITCH_PENDING``,
-       6 ``RX_SWITCH_PENDING``, 7 ``READY``, 9:8 ``TX_ACTIVE``,
-       11:10 ``TX_PENDING``, 13:12 ``RX_ACTIVE``, 15:14 ``RX_PENDING``,
-       16 ``VALIDATOR_BUSY``, 17 ``TX_NO_PROFILE``, 18 ``RX_NO_PROFILE``
+     - 1:0 ``RX_STATE`` (0 off, 1 hunt, 2 presync, 3 lock),
+       2 ``LOCKED`` (``RX_STATE`` is 3), 3 ``TX_IDLE``, 4 ``RX_IDLE``,
+       5 ``TX_SWITCH_PENDING``, 6 ``RX_SWITCH_PENDING``, 7 ``READY``,
+       9:8 ``TX_ACTIVE``, 11:10 ``TX_PENDING`` (0 when no switch is pending),
+       13:12 ``RX_ACTIVE``, 15:14 ``RX_PENDING`` (0 when no switch is
+       pending), 16 ``VALIDATOR_BUSY``, 17 ``TX_NO_PROFILE``,
+       18 ``RX_NO_PROFILE``
    * - 0x0010
      - ``IRQ_STATUS``
      - RW1C
      - 0 ``LOCK_GAINED``, 1 ``LOCK_LOST``, 2 ``UNCORRECTABLE`` (set at the last
-       beat of an uncorrectable codeword's packet), 3 ``VALIDATION_DONE``,
-       4 ``RX_SWITCH_DONE``, 5 ``TX_SWITCH_DONE``
+       beat of an uncorrectable codeword's packet), 3 ``VALIDATION_DONE``
+       (set when a validation ends, whatever its status), 4 ``RX_SWITCH_DONE``,
+       5 ``TX_SWITCH_DONE``
    * - 0x0014
      - ``IRQ_ENABLE``
      - RW
@@ -533,7 +574,7 @@ until the default profile is loaded, ``pready`` stays low.
      - ``SELECT_STATUS``
      - RO
      - 1:0 result of the last select write (0 accepted, 1 ``NOT_VALID``,
-       2 ``ALIGN_TOO_LONG``, 3 ``PENDING``)
+       2 ``ALIGN_TOO_LONG``, 3 ``PENDING``), reads 0 until the first select
    * - 0x0030
      - ``FRAMER_CFG``
      - RW
@@ -590,9 +631,10 @@ the shadows, so a set read after one snapshot is coherent. An event in the same
 cycle as the snapshot may fall on either side of it, but it is counted exactly
 once over successive snapshots. ``CMD.STATS_CLEAR`` zeroes every counter. An
 event in the same cycle as the clear is counted after it. Both may be written
-together, in which case the snapshot takes the values before the clear. An
-iteration count outside 1 to 16 cannot occur, and would fall in no bin. The
-loading of the default profile after reset raises no interrupt cause.
+together, in which case the snapshot takes the values before the clear. The
+``STAT_*`` addresses read 0 until the first snapshot. An iteration count
+outside 1 to 16 cannot occur, and would fall in no bin. The loading of the
+default profile after reset raises no interrupt cause.
 
 Profile window, at offset from the profile's base:
 
@@ -680,8 +722,8 @@ Rules where requests meet
        and no switch pending
      - Refused with ``pslverr``
    * - Enable cleared in mid-traffic
-     - Takes effect at the side's next superframe boundary (at once in hunt
-       and presync), as described above
+     - Takes effect at a superframe boundary of the side (at once in hunt and
+       presync), as given under Transmit path and Receive framer
    * - Snapshot or clear while counters update
      - As described under Registers
    * - Interrupt cause set in the same cycle as a write of 1 to clear it
