@@ -109,6 +109,7 @@ module czf_framer_harness
 
   assign framer_ready = dispatch_mode ? dispatch_ready : beat_ready;
   assign beat_taken   = beat_valid && framer_ready;
+  assign input_loaded = u_framer.load_input;
 
   always_comb begin
     for (int c = 0; c < CFG.NUM_CORES; c++) begin
