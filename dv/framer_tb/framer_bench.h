@@ -292,6 +292,7 @@ class Bench {
 
     // Sample before the edge, with no transfer in reset
     if (!dut_->rst_n) {
+      held_before_ = false;
       dut_->clk = 1;
       dut_->eval();
       return;
@@ -311,6 +312,10 @@ class Bench {
     if (dut_->ev_lock_gained && rtl_locks_++ == 0) lock_beats_ = accepted_;
     if (dut_->ev_lock_lost) rtl_losses_++;
     if (dut_->rx_held && dut_->beat_valid) fail("beat offered while rx_held");
+
+    // A held framer stays held until the hold falls, which the switch relies on
+    if (held_before_ && !dut_->rx_held) fail("rx_held fell at cycle " + std::to_string(cycles_) + " with rx_hold high");
+    held_before_ = dut_->rx_hold && dut_->rx_held;
 
     dut_->clk = 1;
     dut_->eval();
@@ -675,6 +680,7 @@ class Bench {
   long cycles_ = 0;
   long case_cycles_ = 0;
   bool watchdog_ = false;
+  bool held_before_ = false;
   std::vector<std::string> errors_;
 };
 

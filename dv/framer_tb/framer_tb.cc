@@ -416,6 +416,180 @@ void case_hold_hunt_restart(Bench& bench, Tally& tally, const std::string& name,
              " lock, word copy in the last beat taken " + (held_beats > 0 ? "while held" : "before the hold"));
 }
 
+// Superframes of four beats at Z = 16, with every 32-bit word starting 16 bits before the end of a beat
+czf::Profile parked_profile() { return geometry(16, 4, 8); }
+constexpr int kParkedSkip = kBeat - 16;
+constexpr long kParkedBeats = 17;
+
+// Lock, then stop the input inside the beat where the word of superframe 4 starts. That check
+// waits for the next beat, so the framer parks for the late check once superframes 1 to 3 are out.
+bool park_for_late_check(Bench& bench, Line& line, const czf::FramerSettings& framer) {
+  bench.configure(parked_profile(), framer);
+  bench.set_gap(0);
+  bench.set_stall(0);
+  bench.set_feed(false);
+  bench.start(&line);
+  bool ok = feed_beats(bench, line, kParkedBeats);
+  ok = bench.run_until([&] { return bench.delivered() >= 3; }, 1000) && ok;
+  bench.run(50);
+  return ok && bench.dut()->rx_state == kLock && bench.model_superframes() == 3 && bench.delivered() == 3;
+}
+
+// A hold at a boundary parked for the late check and a disable 0 to 20 cycles later, as when a
+// receive switch meets a disable. The framer must go off at that boundary with rx_held high from
+// its rise to the release. The rest of the line comes after the disable, or with the hold.
+void case_hold_disable_parked(Bench& bench, Tally& tally, const std::string& name, bool input_held) {
+  czf::FramerSettings framer = settings(32, 1, 1, 4, seed_of("seed_" + name + "_word"));
+  czf::Rng rng(seed_of("seed_" + name));
+  int bad = 0;
+  for (int delay = 0; delay <= 20; delay++) {
+    Line line(parked_profile(), framer, rng.next());
+    line.skip_bits(kParkedSkip);
+    bool ok = park_for_late_check(bench, line, framer);
+    long before = bench.model_superframes();
+
+    // Hold, then disable
+    bench.dut()->rx_hold = 1;
+    if (input_held) bench.set_feed(true);
+    bench.run(delay);
+    bench.dut()->rx_enable = 0;
+    ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
+    bench.run(40);
+    ok = ok && bench.dut()->rx_held && bench.dut()->rx_state == kOff;
+
+    // Release, then take and drop the rest of the line while off
+    bench.dut()->rx_hold = 0;
+    bench.run(2);
+    ok = ok && !bench.dut()->rx_held;
+    bench.set_feed(true);
+    bench.run(100);
+    ok = ok && bench.dut()->rx_state == kOff && bench.dut()->rx_idle && bench.delivered() == before;
+    ok = bench.stop() && ok;
+    if (!ok || !bench.errors().empty()) {
+      if (bad++ == 0) bench.fail("first failure with the disable " + std::to_string(delay) + " cycles after the hold");
+    }
+  }
+  report(tally, bench, name, bad == 0,
+         std::to_string(21 - bad) + " of 21 disables 0 to 20 cycles after the hold went off at the parked boundary, "
+         "held throughout, rest of the line " + (input_held ? "during the hold" : "after the disable"));
+}
+
+// A hold at a boundary parked for the late check, released back into lock or, with the parked word
+// inverted and LOSS 1, into a loss of lock. The line after the boundary, including the beats held
+// behind it, must then be delivered or hunted as the model does after a switch in lock.
+void case_hold_release_parked(Bench& bench, Tally& tally, const std::string& name, bool loss, bool input_held) {
+  czf::FramerSettings framer = settings(32, 1, 1, loss ? 1 : 4, seed_of("seed_" + name + "_word"));
+  Line line(parked_profile(), framer, seed_of("seed_" + name + "_line"));
+  line.skip_bits(kParkedSkip);
+  if (loss) line.corrupt(4);
+  bool ok = park_for_late_check(bench, line, framer);
+
+  // Hold, with the model switched before the beat that completes the parked word
+  bench.dut()->rx_hold = 1;
+  ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
+  bench.model()->switch_profile(parked_profile());
+  if (input_held) bench.set_feed(true);
+  bench.run(100);
+  ok = ok && bench.dut()->rx_held && bench.dut()->rx_state == kLock;
+  if (input_held) ok = ok && !bench.dut()->s_axis_llr_tready;
+
+  // Release and run on
+  bench.dut()->rx_hold = 0;
+  bench.run(2);
+  ok = ok && !bench.dut()->rx_held;
+  bench.set_feed(true);
+  ok = bench.run_until([&] { return bench.model_superframes() >= 8; }, 20000) && ok;
+  bench.set_feed(false);
+  ok = bench.drain() && ok;
+  bool counts = counts_match(bench, bench.model()->lock_count() == (loss ? 2 : 1) &&
+                                        bench.model()->loss_count() == (loss ? 1 : 0));
+  long delivered = bench.delivered();
+  long expected = bench.model_superframes();
+  bench.set_feed(true);
+  ok = bench.stop() && ok && counts && delivered == expected;
+  report(tally, bench, name, ok,
+         std::to_string(delivered) + " of " + std::to_string(expected) + " model superframes delivered, " +
+             (loss ? "lock lost at the release and gained again" : "lock kept at the release") +
+             ", rest of the line " + (input_held ? "during the hold" : "after the release"));
+}
+
+// A release that loses the lock at the parked boundary, and a new hold in the first cycle in hunt,
+// while the parked beat is still being dropped. rx_held must rise and stay high through the hold,
+// and the hunt must start again at the first beat after the second release.
+void case_hold_after_release_loss(Bench& bench, Tally& tally) {
+  const std::string name = "hold_after_release_loss";
+  czf::FramerSettings framer = settings(32, 1, 1, 1, seed_of("seed_" + name + "_word"));
+  Line line(parked_profile(), framer, seed_of("seed_" + name + "_line"));
+  line.skip_bits(kParkedSkip);
+  line.corrupt(4);
+  bool ok = park_for_late_check(bench, line, framer);
+
+  // First hold, with the rest of the line behind the boundary
+  bench.dut()->rx_hold = 1;
+  ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
+  bench.model()->switch_profile(parked_profile());
+  bench.set_feed(true);
+  bench.run(100);
+  bench.set_feed(false);
+
+  // Release into the loss, and hold again at once
+  bench.dut()->rx_hold = 0;
+  bool lost = bench.run_until([&] { return bench.dut()->ev_lock_lost != 0; }, 20);
+  bench.dut()->rx_hold = 1;
+  long locks = bench.rtl_locks();
+  ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
+  bench.run(200);
+  ok = ok && lost && bench.dut()->rx_held && bench.dut()->rx_state == kHunt && bench.rtl_locks() == locks;
+
+  // Release and hunt from the next beat, as the model does after a switch out of lock
+  bench.model()->switch_profile(parked_profile());
+  bench.dut()->rx_hold = 0;
+  bench.set_feed(true);
+  ok = bench.run_until([&] { return bench.model_superframes() >= 8; }, 20000) && ok;
+  bench.set_feed(false);
+  ok = bench.drain() && ok;
+  bool counts = counts_match(bench, bench.model()->lock_count() == 2 && bench.model()->loss_count() == 1);
+  long delivered = bench.delivered();
+  long expected = bench.model_superframes();
+  bench.set_feed(true);
+  ok = bench.stop() && ok && counts && delivered == expected;
+  report(tally, bench, name, ok,
+         std::to_string(delivered) + " of " + std::to_string(expected) +
+             " model superframes delivered, held in hunt from the cycle after the loss, then locked again");
+}
+
+// Reset while held at a boundary parked for the late check, with the registers reset as well.
+// The framer is off after the reset and must be held at once while the hold stays up.
+void case_hold_reset_parked(Bench& bench, Tally& tally) {
+  const std::string name = "hold_reset_parked";
+  czf::FramerSettings framer = settings(32, 1, 1, 4, seed_of("seed_" + name + "_word"));
+  Line line(parked_profile(), framer, seed_of("seed_" + name + "_line"));
+  line.skip_bits(kParkedSkip);
+  bool ok = park_for_late_check(bench, line, framer);
+  bench.dut()->rx_hold = 1;
+  ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
+  bench.run(10);
+
+  // Reset with the hold up, and the enable cleared as CTRL is
+  bench.dut()->rx_enable = 0;
+  bench.pulse_reset(3);
+  ok = bench.run_until([&] { return bench.dut()->rx_held; }, 10) && ok;
+  bench.run(40);
+  ok = ok && bench.dut()->rx_held && bench.dut()->rx_state == kOff && bench.dut()->rx_idle;
+  bench.dut()->rx_hold = 0;
+  bench.run(2);
+  ok = ok && !bench.dut()->rx_held;
+
+  // Lock again from scratch
+  Line fresh(parked_profile(), framer, seed_of("seed_" + name + "_fresh"));
+  fresh.skip_bits(kParkedSkip);
+  bench.set_feed(true);
+  bench.start(&fresh);
+  ok = bench.run_until([&] { return bench.model_superframes() >= 4; }, 20000) && bench.drain() && ok;
+  ok = bench.stop() && ok;
+  report(tally, bench, name, ok, "reset while held at a parked boundary, held again after the reset, then relocked");
+}
+
 // Switch the profile in lock and go on in lock from the held boundary
 void case_switch(Bench& bench, Tally& tally) {
   czf::Profile old_profile = geometry(64, 4, 16);
@@ -644,6 +818,19 @@ int main(int argc, char** argv) {
       {"switch_in_lock", 64, [&] { case_switch(bench, tally); }},
       {"hold_hunt_word_last_held", 64, [&] { case_hold_hunt_restart(bench, tally, "hold_hunt_word_last_held", 4); }},
       {"hold_hunt_word_before_hold", 64, [&] { case_hold_hunt_restart(bench, tally, "hold_hunt_word_before_hold", 0); }},
+      {"hold_disable_parked", 16, [&] { case_hold_disable_parked(bench, tally, "hold_disable_parked", false); }},
+      {"hold_disable_parked_input_held", 16,
+       [&] { case_hold_disable_parked(bench, tally, "hold_disable_parked_input_held", true); }},
+      {"hold_release_lock_input_after", 16,
+       [&] { case_hold_release_parked(bench, tally, "hold_release_lock_input_after", false, false); }},
+      {"hold_release_lock_input_held", 16,
+       [&] { case_hold_release_parked(bench, tally, "hold_release_lock_input_held", false, true); }},
+      {"hold_release_loss_input_after", 16,
+       [&] { case_hold_release_parked(bench, tally, "hold_release_loss_input_after", true, false); }},
+      {"hold_release_loss_input_held", 16,
+       [&] { case_hold_release_parked(bench, tally, "hold_release_loss_input_held", true, true); }},
+      {"hold_after_release_loss", 16, [&] { case_hold_after_release_loss(bench, tally); }},
+      {"hold_reset_parked", 16, [&] { case_hold_reset_parked(bench, tally); }},
       {"reset_traffic", 32, [&] { case_reset(bench, tally); }},
       {"flush_tail", 64, [&] { case_flush(bench, tally); }},
       // Slow cores push back into the framer

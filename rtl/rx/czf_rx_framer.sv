@@ -485,14 +485,15 @@ module czf_rx_framer
       .count(out_count)
   );
 
-  // Status
+  // Status. A parked beat that a disable or a loss of lock leaves in the realigner is dropped in
+  // the next cycle, so it counts as held and rx_held stays up as the framer leaves the boundary.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rx_held <= 1'b0;
     end else begin
       rx_held <= rx_hold && (out_count == '0) && !beat_valid
           && ((parked && align_pending && stage_valid[STAGES-1])
-          || (((state == RX_HUNT) || (state == RX_OFF)) && !align_active));
+          || (((state == RX_HUNT) || (state == RX_OFF)) && (!align_active || align_pending)));
     end
   end
 
@@ -542,6 +543,15 @@ module czf_rx_framer
 
   // Hold is answered only at a boundary
   assert property (@(posedge clk) disable iff (!rst_n) rx_held |-> !beat_valid && !align_valid);
+
+  // Held stays up until the hold falls
+  assert property (@(posedge clk) disable iff (!rst_n) rx_held && rx_hold |=> rx_held)
+  else $error("czf_rx_framer: rx_held fell with rx_hold high");
+
+  // Out of lock a realigner beat left pending is never delivered
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ((state == RX_HUNT) || (state == RX_OFF)) && align_pending |-> !current_deliver)
+  else $error("czf_rx_framer: pending beat delivered out of lock");
 `endif
 
 endmodule
