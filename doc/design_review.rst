@@ -321,6 +321,39 @@ specification without the RTL, and they showed the fault in row 26.
        ``data_rx_switch_in_presync_words_held`` and
        ``data_rx_switch_in_hunt_word_at_0``.
 
+Finding of the switch assertions
+--------------------------------
+
+A receive select followed by a disable, while the framer was parked for a late
+check, made the assertions of ``czf_switch`` fire, which showed the fault in
+row 27.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 34 8 30 24
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - 27
+     - In lock with ``AW_LEN`` 32, the input stopped in the beat where the
+       next word starts, so the framer parked for the late check. A hold
+       was raised and 0 to 20 cycles later ``RX_ENABLE`` cleared. The
+       disable took the framer off while the delivery stage still held the
+       parked beat as pending, so ``rx_held`` fell for one cycle in the
+       middle of the schedule broadcast.
+     - medium
+     - Out of lock, a beat left pending in the delivery stage counts as held,
+       because it is always dropped there. The framer asserts that
+       ``rx_held`` stays high until ``rx_hold`` falls.
+     - ``make test-framer`` and ``make test-framer-layout``:
+       ``hold_disable_parked``, ``hold_disable_parked_input_held``, the
+       ``hold_release_*`` cases, ``hold_after_release_loss`` and
+       ``hold_reset_parked``, with a check of ``rx_held`` in every cycle of
+       every case.
+
 Results
 -------
 
@@ -387,3 +420,8 @@ not run says so.
        ``make test-top-layout`` passes the four ``data_rx_switch_in_*``
        cases above against the model. The full-size build does not run them,
        because they belong to the layout build.
+   * - 27
+     - ``make test-framer`` and ``make test-framer-layout`` pass the cases
+       above. ``hold_disable_parked`` and ``hold_disable_parked_input_held``
+       fail on the RTL before the fix at every delay, with ``rx_held`` low
+       for one cycle. The other cases pass on it too.

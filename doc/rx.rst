@@ -145,9 +145,19 @@ decision deferred, its LLRs before the boundary leave as the end of the run,
 and the beat waits. For a hold, ``rx_held`` rises once the output buffer is
 empty. When
 ``rx_hold`` falls, the parked check is decided with the new profile's length,
-so the framer stays in lock and delivers from the boundary it stopped at. For a
+so the framer stays in lock and delivers from the boundary it stopped at. If
+that check loses the lock, the framer hunts from the beat after the boundary,
+including the beats that waited behind it, as after any loss. For a
 disable, the framer goes off once the run has ended at the boundary. Setting
 ``RX_ENABLE`` again before that resumes without a stop.
+
+Once ``rx_held`` has risen, it stays high until ``rx_hold`` falls, which the
+profile unit relies on for the whole broadcast. This includes a disable that
+takes the held framer off at its boundary. The parked beat is then dropped
+from stage 6 in the next cycle, and ``rx_held`` counts that cycle as held
+because a beat left pending in the delivery stage is never delivered out of
+lock. After a reset ``rx_held`` rises in the first cycles with ``rx_hold``
+high, because the framer is off and empty.
 
 In hunt and presync a disable takes effect at once. A hold moves presync back
 to hunt, and hunt ignores matches while ``rx_hold`` is high. While the framer
@@ -262,7 +272,9 @@ from ``czf::inject_sign_errors``. The testbench rebuilds the runs from the beat
 marks, cuts them into superframes of ``8n`` LLRs and clamps -16 before the
 compare. In the dispatcher cases, C++ stand-ins for the six cores
 take the writes and commits, and every committed codeword is compared with the
-model's. The cases run in about 30 seconds.
+model's. In every case the testbench fails a cycle in which ``rx_held`` falls
+while ``rx_hold`` stays high. The cases of ``make test-framer`` run in about
+a minute, and those of ``make test-framer-layout`` in about 15 seconds.
 
 .. list-table::
    :header-rows: 1
@@ -289,6 +301,23 @@ model's. The cases run in about 30 seconds.
      - A hold in hunt with a copy of the word in the last beat taken while
        held, or in the last beat before a hold with no input, then the lock
        on the next line against the model restarted at the release
+   * - ``hold_disable_parked``, ``hold_disable_parked_input_held``
+     - A hold at a boundary parked for the late check (``AW_LEN`` 32, word
+       16 bits into the missing beat) and a disable 0 to 20 cycles later, with
+       the rest of the line after the disable or during the hold. The framer
+       goes off at the boundary with ``rx_held`` high until the release
+   * - ``hold_release_lock_input_after``, ``hold_release_lock_input_held``,
+       ``hold_release_loss_input_after``, ``hold_release_loss_input_held``
+     - The same parked hold released into lock, and with the parked word
+       inverted and ``LOSS`` 1 into a loss of lock, with the rest of the line
+       after the release or during the hold, against the model switched in
+       lock
+   * - ``hold_after_release_loss``
+     - A new hold in the first cycle after a loss at the release, held in
+       hunt, then the lock against the model restarted at the release
+   * - ``hold_reset_parked``
+     - Reset while held at a parked boundary, held again after the reset,
+       then relock
    * - ``reset_traffic``
      - Reset in lock, a transfer in the first cycle after, relock
    * - ``flush_tail``
@@ -342,15 +371,15 @@ codewords for two decodes after a stop, so the dispatcher must be idle within
    * - Case (``make test-framer-layout``)
      - Line beats per cycle, two cores
    * - ``rate_z64`` (``Z`` = 64, ``nb`` = 16)
-     - 0.811
+     - 0.818
    * - ``rate_z32`` (``Z`` = 32, ``nb`` = 24)
-     - 0.674
+     - 0.688
    * - ``rate_z60_tail`` (``Z`` = 60, ``nb`` = 13)
-     - 0.686
+     - 0.693
    * - ``rate_z40_window`` (``Z`` = 40, ``nb`` = 20, run starting at LLR 96)
-     - 0.694
+     - 0.703
    * - ``rate_z17`` (``Z`` = 17, ``nb`` = 12)
-     - 0.211
+     - 0.209
 
 The cause of the lower rates was not analysed. The layout build has two
 cores, and a stand-in core frees its buffer no sooner than two cycles after
