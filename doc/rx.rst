@@ -432,9 +432,9 @@ Limits
   at a switch.
 * Both units meet 1.875 ns at the slow corner before placement, timed by
   parts (see Synthesis and timing, Cut parts). The framer without its hunt
-  correlators has 760.3 ps of slack at full size, on the path to the offset
-  that the correlators check, and a path across the cut keeps an estimated
-  132.2 ps. The
+  correlators has 794.6 ps of slack at full size and 811.5 ps at the layout
+  size, on the paths to the stage enables of the correlators, and a path
+  across the cut keeps an estimated 196.0 ps. The
   dispatcher has 264.0 ps of slack whole at the layout size and 188.2 ps at
   full size without its lane funnels, both from the input ``beat`` into a
   control flop (``make synth``). The whole framer has not been timed on this
