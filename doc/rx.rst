@@ -142,14 +142,15 @@ Stopping and switching
 When ``RX_ENABLE`` falls or ``rx_hold`` rises in lock, the state machine parks
 at the next expected position. The beat that holds it reaches stage 6 with its
 decision deferred, its LLRs before the boundary leave as the end of the run,
-and the beat waits. For a hold, ``rx_held`` rises once the output buffer is
-empty. When
-``rx_hold`` falls, the parked check is decided with the new profile's length,
-so the framer stays in lock and delivers from the boundary it stopped at. If
-that check loses the lock, the framer hunts from the beat after the boundary,
-including the beats that waited behind it, as after any loss. For a
-disable, the framer goes off once the run has ended at the boundary. Setting
-``RX_ENABLE`` again before that resumes without a stop.
+and the beat waits. Beats taken meanwhile fill stages 0 to 5, and
+``s_axis_llr_tready`` falls once those six beats are full. For a hold,
+``rx_held`` rises once the output buffer is empty. When ``rx_hold`` falls, the
+parked check is decided with the new profile's length, so the framer stays in
+lock and delivers from the boundary it stopped at. If that check loses the
+lock, the framer hunts from the beat after the boundary, including the beats
+that waited behind it, as after any loss. For a disable, the framer goes off
+once the run has ended at the boundary. Setting ``RX_ENABLE`` again before
+that resumes without a stop.
 
 Once ``rx_held`` has risen, it stays high until ``rx_hold`` falls, which the
 profile unit relies on for the whole broadcast. This includes a disable that
