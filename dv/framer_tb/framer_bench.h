@@ -313,7 +313,7 @@ class Bench {
     if (dut_->ev_lock_lost) rtl_losses_++;
     if (dut_->rx_held && dut_->beat_valid) fail("beat offered while rx_held");
 
-    // A held framer stays held until the hold falls, which the switch relies on
+    // Check that a held framer stays held until the hold falls, which the switch relies on
     if (held_before_ && !dut_->rx_held) fail("rx_held fell at cycle " + std::to_string(cycles_) + " with rx_hold high");
     held_before_ = dut_->rx_hold && dut_->rx_held;
 
@@ -351,6 +351,7 @@ class Bench {
   }
 
   void fail(const std::string& what) {
+    failures_++;
     if (errors_.size() < 8) errors_.push_back(what);
   }
 
@@ -389,8 +390,10 @@ class Bench {
   long cycles() const { return cycles_; }
   bool watchdog() const { return watchdog_; }
   const std::vector<std::string>& errors() const { return errors_; }
+  long failures() const { return failures_; }
   void clear_errors() {
     errors_.clear();
+    failures_ = 0;
     case_cycles_ = 0;
     watchdog_ = false;
     delivered_ = 0;
@@ -681,6 +684,7 @@ class Bench {
   long case_cycles_ = 0;
   bool watchdog_ = false;
   bool held_before_ = false;
+  long failures_ = 0;
   std::vector<std::string> errors_;
 };
 

@@ -445,6 +445,7 @@ void case_hold_disable_parked(Bench& bench, Tally& tally, const std::string& nam
   for (int delay = 0; delay <= 20; delay++) {
     Line line(parked_profile(), framer, rng.next());
     line.skip_bits(kParkedSkip);
+    long failures = bench.failures();
     bool ok = park_for_late_check(bench, line, framer);
     long before = bench.model_superframes();
 
@@ -465,7 +466,7 @@ void case_hold_disable_parked(Bench& bench, Tally& tally, const std::string& nam
     bench.run(100);
     ok = ok && bench.dut()->rx_state == kOff && bench.dut()->rx_idle && bench.delivered() == before;
     ok = bench.stop() && ok;
-    if (!ok || !bench.errors().empty()) {
+    if (!ok || bench.failures() != failures) {
       if (bad++ == 0) bench.fail("first failure with the disable " + std::to_string(delay) + " cycles after the hold");
     }
   }
@@ -524,7 +525,7 @@ void case_hold_after_release_loss(Bench& bench, Tally& tally) {
   line.corrupt(4);
   bool ok = park_for_late_check(bench, line, framer);
 
-  // First hold, with the rest of the line behind the boundary
+  // Hold first, with the rest of the line behind the boundary
   bench.dut()->rx_hold = 1;
   ok = bench.run_until([&] { return bench.dut()->rx_held; }, 20) && ok;
   bench.model()->switch_profile(parked_profile());
