@@ -20,6 +20,7 @@ namespace top_tb { const std::vector<TestCase>& tx_stop_tests(); }
 namespace top_tb { const std::vector<TestCase>& probe_tests(); }
 namespace top_tb { const std::vector<TestCase>& control_tests(); }
 namespace top_tb { const std::vector<TestCase>& datapath_tests(); }
+namespace top_tb { const std::vector<TestCase>& rx_hold_tests(); }
 
 // Cases listed as known issues in the README
 static const std::set<std::string> kExpectedFailures = {};
@@ -63,6 +64,7 @@ int main(int argc, char** argv) {
   for (const TestCase& test : probe_tests()) cases.push_back(test);
   for (const TestCase& test : control_tests()) cases.push_back(test);
   for (const TestCase& test : datapath_tests()) cases.push_back(test);
+  for (const TestCase& test : rx_hold_tests()) cases.push_back(test);
 
   const Build here = kLayoutBuild ? Build::kLayout : Build::kFull;
   std::printf("top: %s build, %d cores, Z_MAX %d\n", kLayoutBuild ? "layout" : "full-size", kCores, kZMax);
