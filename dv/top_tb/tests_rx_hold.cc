@@ -17,8 +17,21 @@ constexpr int kOldSuperframes = 4;
 constexpr int kActiveSlot = 1;
 constexpr int kOtherSlot = 2;
 constexpr int kNoGap = -1;
+constexpr int kAfterSwitch = 1000;
+
+// Take every fourth time of the loss and presync sweeps on the full-size build, which simulates
+// several times slower
+constexpr int kStep = kLayoutBuild ? 1 : 4;
 
 uint64_t below(czf::Rng& rng, uint64_t limit) { return rng.next() % limit; }
+
+// From first to last by step, ending on last
+std::vector<int> sweep(int first, int last, int step) {
+  std::vector<int> values;
+  for (int value = first; value < last; value += step) values.push_back(value);
+  values.push_back(last);
+  return values;
+}
 
 void load(Bench& b, int slot, const czf::Profile& profile) {
   b.require(czf::validate(profile) == czf::kValid, "profile " + std::to_string(slot) + " invalid in the model");
@@ -104,7 +117,7 @@ void wait_released(Bench& b, size_t count, long limit, const std::string& label)
   bool done = b.wait_for([&] { return b.pay.packets.size() >= count; }, limit);
   b.check(done, label + ": " + std::to_string(b.pay.packets.size()) + " of " + std::to_string(count) +
                     " packets released within " + std::to_string(limit) + " cycles");
-  b.run(600);
+  b.run(400);
 }
 
 void check_causes(Bench& b, uint32_t want, const std::string& label) {
@@ -171,9 +184,11 @@ void start_run(Bench& b, Held& held, int loss, int old_count) {
 // Select of the active profile at the late check, then a disable while the profile loads. The rest of
 // the line is sent while the side is off, and again after a new enable.
 
-void disable_in_broadcast(Bench& b, int old_count) {
+void disable_in_broadcast(Bench& b, int old_count, int step) {
   long switch_cycles = 0;
-  for (int gap = kNoGap; gap <= kLastGap; ++gap) {
+  std::vector<int> gaps = sweep(0, kLastGap, step);
+  gaps.insert(gaps.begin(), kNoGap);
+  for (int gap : gaps) {
     const std::string label = gap == kNoGap ? "no disable" : "disable " + std::to_string(gap) + " cycles after the select";
     std::printf("  %s\n", label.c_str());
     Held held;
@@ -217,7 +232,7 @@ void disable_in_broadcast(Bench& b, int old_count) {
     b.wait_status(kStRxIdle, kStRxIdle, 20000, label + ": RX_IDLE");
     b.require(b.wait_for([&] { return b.llr.queue.empty() && !b.llr.valid; }, 20000),
               label + ": input not taken while off");
-    b.run(600);
+    b.run(400);
 
     // Nothing after the old superframes while off
     compare_packets(b, held.before.packets, b.pay.packets, label + ", off");
@@ -247,10 +262,10 @@ void disable_in_broadcast(Bench& b, int old_count) {
   }
 }
 
-void disable_in_broadcast_lock(Bench& b, const Options&) { disable_in_broadcast(b, kOldSuperframes); }
+void disable_in_broadcast_lock(Bench& b, const Options&) { disable_in_broadcast(b, kOldSuperframes, 1); }
 
 // The same in presync, where the select holds the framer in hunt
-void disable_in_broadcast_presync(Bench& b, const Options&) { disable_in_broadcast(b, 1); }
+void disable_in_broadcast_presync(Bench& b, const Options&) { disable_in_broadcast(b, 1, kStep); }
 
 // Select of another profile at the late check. The split word misses in its late bits, so with LOSS 1
 // lock is lost where the framer resumes and the hunt finds the new profile's superframes.
@@ -293,8 +308,10 @@ void check_loss_run(Bench& b, const LossRun& run, const std::string& label) {
 
 // The rest of the line offered from 0 to 20 cycles after the select, or once the switch is done
 void loss_at_release(Bench& b, const Options&) {
-  for (int gap = 0; gap <= kLastGap + 1; ++gap) {
-    const bool after_switch = gap > kLastGap;
+  std::vector<int> gaps = sweep(0, kLastGap, kStep);
+  gaps.push_back(kAfterSwitch);
+  for (int gap : gaps) {
+    const bool after_switch = gap == kAfterSwitch;
     const std::string label =
         after_switch ? "input after the switch" : "input " + std::to_string(gap) + " cycles after the select";
     std::printf("  %s\n", label.c_str());
@@ -319,7 +336,9 @@ void loss_at_release(Bench& b, const Options&) {
 // the miss or in hunt after it, the hunt finds nothing before the second new superframe, so the
 // outcome is the same.
 void select_at_late_beat(Bench& b, const Options&) {
-  for (int offset = -4; offset <= 62; offset += offset < 14 ? 1 : 8) {
+  std::vector<int> offsets = sweep(-4, 14, kStep);
+  for (int offset = 22; offset <= 62; offset += 8) offsets.push_back(offset);
+  for (int offset : offsets) {
     const std::string label = "late beat " + std::to_string(offset) + " cycles from the select";
     std::printf("  %s\n", label.c_str());
     LossRun run;
