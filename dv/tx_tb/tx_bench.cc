@@ -167,10 +167,23 @@ void Bench::step() {
   d->eval();
   if (txp_fire) {
     for (int i = 0; i < kLineW; i++) payload_.push_back((txp_beat_[i / 32] >> (i % 32)) & 1u);
+    transfers_.push_back(cycle_);
     txp_valid_ = false;
   }
   cycle_++;
   if (Verilated::threadContextp()->errorCount() > errors_at_start_) fail("RTL assertion failed (see log above)");
+
+  // A stop while the enable is set comes only from a pulse or a late set
+  bool stopping = d->framer_stopping;
+  if (stopping && !stopping_seen_ && running_ && d->rst_n && !d->tx_hold) {
+    if (expect_restart) {
+      restarts_seen++;
+      stop_and_restart_seen();
+    } else if (d->tx_enable) {
+      fail("the side stopped although no stop was asked for");
+    }
+  }
+  stopping_seen_ = stopping;
 }
 
 void Bench::reset(int cycles) {
@@ -294,25 +307,68 @@ bool Bench::stop(long limit) {
   return true;
 }
 
+// Payload bit at which the open segment starts
+long Bench::open_segment_start() const {
+  long ptr = 0;
+  for (size_t s = 0; s + 1 < segments_.size(); s++) {
+    const Segment& segment = segments_[s];
+    ptr += segment.superframes * (kSuperframeCodewords * segment.profile.k() - segment.framer.aw_len);
+    if (segment.stop_after) ptr = round_up(ptr);
+  }
+  return ptr;
+}
+
+// A clear from cycle low_from to high_from - 1 acts at the first boundary whose
+// new superframe's first payload bit was transferred at low_from - 1 or later,
+// and it stops the side there when the superframe before had its last payload
+// bit transferred by high_from - 2
+bool Bench::pulse_cuts(long low_from, long high_from, long* superframes) {
+  const long start = open_segment_start();
+  const long sf_payload = kSuperframeCodewords * profile_.k() - framer_.aw_len;
+  const long taken = static_cast<long>(transfers_.size());
+  auto transfer_of = [&](long bit) { return bit / kLineW < taken ? transfers_[bit / kLineW] : cycle_ + 1000000; };
+  for (long j = 1;; j++) {
+    long boundary = start + j * sf_payload;
+    if (transfer_of(boundary) >= low_from - 1) {
+      *superframes = j;
+      return transfer_of(boundary - 1) <= high_from - 2;
+    }
+  }
+}
+
 void Bench::disable_pulse(int cycles) {
+  if (marks_seen() == open_marks_) fail("test setup: disable pulse before the first superframe of the run");
+  const long low_from = cycle_;
   dut_->tx_enable = 0;
   bool stopping = false;
   for (int i = 0; i < cycles; i++) {
     step();
-    if (dut_->tx_idle && !stopping) fail("stop was not cancelled by setting TX_ENABLE again");
     stopping = stopping || dut_->framer_stopping;
   }
+  const long high_from = cycle_;
 
-  // A framer that waits for the first payload of a superframe is at the
-  // boundary, so the stop can take effect inside the pulse. Finish that stop
-  // and start again, as a source would see it.
-  if (stopping) {
+  // Stop at the boundary that the pulse reached, as a source would see it, and start again
+  long superframes = 0;
+  if (pulse_cuts(low_from, high_from, &superframes)) {
     stops_in_pulse++;
     if (!stop(200000)) return;
+    if (segments_.back().superframes != superframes) {
+      fail("disable pulse stopped the side after " + std::to_string(segments_.back().superframes) +
+           " superframes, the rule gives " + std::to_string(superframes));
+      return;
+    }
     enable();
     return;
   }
+  if (stopping) fail("a disable pulse stopped the side, which the rule does not allow for its cycles");
   dut_->tx_enable = 1;
+}
+
+// The side stopped at a boundary and starts again by itself, because the
+// enable is set again
+void Bench::stop_and_restart_seen() {
+  close_segment(true);
+  open_segment();
 }
 
 bool Bench::run_superframes(long count, long limit) {
@@ -334,6 +390,7 @@ double Bench::measure_rate(long cycles) {
 
 void Bench::forget_traffic() {
   payload_.clear();
+  transfers_.clear();
   line_.clear();
   marks_.clear();
   txc_beats_ = 0;

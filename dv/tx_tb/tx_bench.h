@@ -53,7 +53,9 @@ class Bench {
   double offer_rate = 1.0;  // chance a new payload beat is offered
   double ready_rate = 1.0;  // chance the line is ready
   long offer_limit = -1;    // payload beats offered in all, -1 for no limit
-  long stops_in_pulse = 0;  // disable pulses in which the stop took effect
+  long stops_in_pulse = 0;  // disable pulses that stopped the side at a boundary
+  bool expect_restart = false;  // a stop with the enable set again starts a new segment
+  long restarts_seen = 0;
 
   // Clocking
   void step();
@@ -68,6 +70,7 @@ class Bench {
   const czf::FramerSettings& framer() const { return framer_; }
   bool stop(long limit);
   void disable_pulse(int cycles);
+  void stop_and_restart_seen();
   bool run_superframes(long count, long limit);
 
   // Line rate over a window of cycles while the side runs
@@ -79,7 +82,10 @@ class Bench {
   void forget_traffic();
   long cycle() const { return cycle_; }
   long marks_seen() const { return static_cast<long>(marks_.size()); }
+  const std::vector<Mark>& marks() const { return marks_; }
   long line_bits() const { return static_cast<long>(line_.size()); }
+  long payload_beats() const { return static_cast<long>(transfers_.size()); }
+  long transfer_cycle(long beat) const { return transfers_.at(beat); }
   Vczf_tx_harness* dut() { return dut_.get(); }
   bool failed() const { return !error_.empty(); }
   const std::string& error() const { return error_; }
@@ -96,6 +102,7 @@ class Bench {
   long offered_ = 0;
   std::vector<uint32_t> txp_beat_;
   czf::Bits payload_;
+  std::vector<long> transfers_;
 
   // Line sink
   czf::Bits line_;
@@ -112,8 +119,12 @@ class Bench {
 
   std::string error_;
 
+  bool stopping_seen_ = false;
+
   void open_segment();
   void close_segment(bool stop_after);
+  long open_segment_start() const;
+  bool pulse_cuts(long low_from, long high_from, long* superframes);
 };
 
 }  // namespace txtb

@@ -742,6 +742,280 @@ Result case_slow_source_stops() {
   return finish(*bench, result);
 }
 
+// Superframe that waits for its last payload bits: the source sends whole
+// beats that leave superframe number `superframes` short by `short_bits`
+struct WaitPoint {
+  ProfileShape shape;
+  int aw_len;
+  int superframes;
+  int short_bits;
+};
+
+long sf_line_bits(const czf::Profile& profile) { return 8L * profile.n(); }
+
+long wait_beats(const czf::Profile& profile, const WaitPoint& wait, Bench& bench) {
+  long payload = wait.superframes * (8L * profile.k() - wait.aw_len) - wait.short_bits;
+  if (payload % txtb::kLineW != 0) bench.fail("test setup: the waiting point is not a whole payload beat");
+  return payload / txtb::kLineW;
+}
+
+// Run to the waiting point and let the line settle there
+std::unique_ptr<Bench> start_waiting(const std::string& seed, const czf::Profile& profile, const WaitPoint& wait) {
+  czf::Rng rng(txtb::named_seed(seed + "_framer"));
+  auto bench = start_bench(seed, profile, txtb::framer_settings(wait.aw_len, rng));
+  long beats = wait_beats(profile, wait, *bench);
+  bench->offer_limit = beats;
+  bench->enable();
+  while (bench->payload_beats() < beats && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+  for (int i = 0; i < 300; i++) bench->step();
+  long line_limit = wait.superframes * sf_line_bits(profile) + (wait.short_bits == 0 ? txtb::kLineW : 0);
+  if (bench->marks_seen() != wait.superframes || bench->line_bits() >= line_limit) {
+    bench->fail("test setup: the line did not stop inside superframe " + std::to_string(wait.superframes));
+  }
+  return bench;
+}
+
+// A stop or a switch that comes while a superframe waits for its last payload
+// acts at the end of that superframe
+Result run_late_decision(const std::string& seed, const WaitPoint& wait, bool switching, int payload_delay) {
+  czf::Rng rng(txtb::named_seed(seed + "_profiles"));
+  czf::Profile profile = txtb::make_profile(wait.shape, rng);
+  ProfileShape second_shape{48, 4, 9, 4, false, false};
+  czf::Profile second = txtb::make_profile(second_shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result) || !valid_or_fail(second, &result)) return result;
+  auto bench = start_waiting(seed, profile, wait);
+  const long boundary = wait.superframes * sf_line_bits(profile);
+
+  // Clear the enable or ask for a switch, then send payload again
+  if (switching) {
+    bench->dut()->tx_hold = 1;
+  } else {
+    bench->dut()->tx_enable = 0;
+  }
+  for (int i = 0; i < payload_delay; i++) bench->step();
+  bench->offer_limit = -1;
+  if (switching) {
+    bench->wait_for([](Vczf_tx_harness* t) { return t->tx_held != 0; }, kWatchdog, "tx_held");
+  } else {
+    bench->stop(kWatchdog);
+  }
+  if (!bench->failed() && bench->marks_seen() != wait.superframes) {
+    bench->fail(std::to_string(bench->marks_seen() - wait.superframes) + " further superframe(s) after the one that waited");
+  } else if (!bench->failed() && !switching && bench->line_bits() != (boundary + txtb::kLineW - 1) / txtb::kLineW * txtb::kLineW) {
+    bench->fail("line ends at bit " + std::to_string(bench->line_bits()) + ", not with the superframe that waited");
+  }
+
+  // Go on with the new profile, or start again
+  if (switching) {
+    bench->load_profile(second);
+  } else {
+    bench->enable();
+  }
+  bench->run_superframes(2, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+// A clear cancelled by a set while the superframe still waits for its payload
+// must not stop the side, and no payload bit may be lost
+Result run_cancelled_stop(const std::string& seed, const WaitPoint& wait, int low_cycles, int payload_delay) {
+  czf::Rng rng(txtb::named_seed(seed + "_profiles"));
+  czf::Profile profile = txtb::make_profile(wait.shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  auto bench = start_waiting(seed, profile, wait);
+  bool stopped = false;
+  bench->dut()->tx_enable = 0;
+  for (int i = 0; i < low_cycles; i++) {
+    bench->step();
+    stopped = stopped || bench->dut()->framer_stopping;
+  }
+  bench->dut()->tx_enable = 1;
+  for (int i = 0; i < payload_delay; i++) {
+    bench->step();
+    stopped = stopped || bench->dut()->framer_stopping;
+  }
+  bench->offer_limit = -1;
+  long target = bench->marks_seen() + 2;
+  while (bench->marks_seen() < target && bench->cycle() < kWatchdog && !bench->failed()) {
+    bench->step();
+    stopped = stopped || bench->dut()->framer_stopping;
+  }
+  if (stopped) bench->fail("the side stopped although the set came before the superframe had its payload");
+  long boundary = wait.superframes * sf_line_bits(profile);
+  const auto& marks = bench->marks();
+  if (!bench->failed() && (static_cast<long>(marks.size()) <= wait.superframes ||
+                           marks[wait.superframes].beat * txtb::kLineW + marks[wait.superframes].offset != boundary)) {
+    bench->fail("the next superframe does not start at line bit " + std::to_string(boundary));
+  }
+  bench->stop(kWatchdog);
+  return finish(*bench, result);
+}
+
+Result case_late_stop(const std::string& tag, const WaitPoint& wait) {
+  return run_late_decision("seed_tx_late_stop_" + tag, wait, false, 200);
+}
+
+Result case_late_switch(const std::string& tag, const WaitPoint& wait, int payload_delay) {
+  return run_late_decision("seed_tx_late_switch_" + tag, wait, true, payload_delay);
+}
+
+// Clear and set again 0 to 8 cycles apart, payload 28 cycles after the set
+Result case_cancel_waiting(const std::string& tag, const WaitPoint& wait) {
+  for (int gap = 0; gap <= 8; gap++) {
+    Result one = run_cancelled_stop("seed_tx_cancel_waiting_" + tag, wait, gap + 1, 28);
+    std::printf("%s:   set %d cycles after the clear: %s\n", g_suite.c_str(), gap, one.pass ? "ok" : one.detail.c_str());
+    if (!one.pass) return {false, "gap " + std::to_string(gap) + ": " + one.detail};
+  }
+  return Result();
+}
+
+// Payload at the full rate stops 128 bits before the end of a superframe that
+// ends on a beat boundary. A clear 0 to 10 cycles after the last transfer is
+// set again 4 cycles later and the payload comes back 3 cycles after the set.
+Result case_cancel_race() {
+  czf::Rng rng(txtb::named_seed("seed_tx_cancel_race_profile"));
+  ProfileShape shape{16, 4, 8, 4, false, false};
+  czf::Profile profile = txtb::make_profile(shape, rng);
+  Result result;
+  if (!valid_or_fail(profile, &result)) return result;
+  const WaitPoint wait{shape, 32, 4, 128};
+  for (int lag = 0; lag <= 10 && result.pass; lag++) {
+    auto bench = start_bench("seed_tx_cancel_race", profile, txtb::framer_settings(wait.aw_len, rng));
+    long beats = wait_beats(profile, wait, *bench);
+    bench->offer_limit = beats;
+    bench->enable();
+    while (bench->payload_beats() < beats && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+    bool stopped = false;
+    for (int i = 0; i < lag + 7; i++) {
+      if (i == lag) bench->dut()->tx_enable = 0;
+      if (i == lag + 4) bench->dut()->tx_enable = 1;
+      bench->step();
+      stopped = stopped || bench->dut()->framer_stopping;
+    }
+    bench->offer_limit = -1;
+    long target = wait.superframes + 2;
+    while (bench->marks_seen() < target && bench->cycle() < kWatchdog && !bench->failed()) {
+      bench->step();
+      stopped = stopped || bench->dut()->framer_stopping;
+    }
+    if (stopped) bench->fail("the side stopped although the set came before the superframe had its payload");
+    bench->stop(kWatchdog);
+    result = finish(*bench, Result());
+    std::printf("%s:   clear %d cycles after the last transfer: %s\n", g_suite.c_str(), lag,
+                result.pass ? "ok" : result.detail.c_str());
+    if (!result.pass) result.detail = "clear " + std::to_string(lag) + " cycles after the last transfer: " + result.detail;
+  }
+  return result;
+}
+
+// Cycle of a clear, a switch request or a set after a clear against the
+// transfer that ends the wait. A request that reaches the framer input by the
+// cycle after the transfer acts at the boundary that the transfer completes.
+constexpr int kLastActingLag = 1;
+
+struct SweepPoint {
+  std::string tag;
+  WaitPoint wait;
+};
+
+enum class SweepKind { kStop, kSwitch, kCancel };
+
+Result run_sweep_step(const SweepPoint& point, const czf::Profile& profile, const czf::Profile& second,
+                      SweepKind kind, int lag, char* seen) {
+  const char* names[] = {" stop ", " switch ", " cancel "};
+  std::string step = point.tag + names[static_cast<int>(kind)] + std::to_string(lag);
+  auto bench = start_waiting("seed_tx_boundary_sweep_" + point.tag, profile, point.wait);
+  const long beats = bench->payload_beats();
+  const long offer_at = bench->cycle() + 4;
+  if (kind == SweepKind::kCancel) bench->dut()->tx_enable = 0;
+
+  // Send the next beat and change the control input `lag` cycles from its transfer
+  bench->expect_restart = (kind == SweepKind::kCancel);
+  while (bench->cycle() <= std::max(offer_at, offer_at + lag) && !bench->failed()) {
+    if (bench->cycle() == offer_at) bench->offer_limit = -1;
+    if (bench->cycle() == offer_at + lag) {
+      if (kind == SweepKind::kSwitch) bench->dut()->tx_hold = 1;
+      if (kind == SweepKind::kStop) bench->dut()->tx_enable = 0;
+      if (kind == SweepKind::kCancel) bench->dut()->tx_enable = 1;
+    }
+    bench->step();
+  }
+  if (!bench->failed() && (bench->payload_beats() <= beats || bench->transfer_cycle(beats) != offer_at)) {
+    bench->fail("test setup: the beat was not taken in the cycle it was offered");
+  }
+
+  // See at which boundary the request acted
+  long further = 0;
+  bool want_here = lag <= kLastActingLag;
+  if (kind == SweepKind::kSwitch) {
+    bench->wait_for([](Vczf_tx_harness* t) { return t->tx_held != 0; }, kWatchdog, "tx_held");
+    further = bench->marks_seen() - point.wait.superframes;
+  } else if (kind == SweepKind::kStop) {
+    bench->stop(kWatchdog);
+    further = bench->marks_seen() - point.wait.superframes;
+  } else {
+    // A set in time leaves the line running, a late one stops it at the boundary
+    long target = point.wait.superframes + 2;
+    while (bench->marks_seen() < target && bench->cycle() < kWatchdog && !bench->failed()) bench->step();
+    further = bench->restarts_seen;
+    bench->expect_restart = false;
+  }
+  if (!bench->failed() && further != (want_here ? 0 : 1)) {
+    bench->fail(kind == SweepKind::kCancel ? (want_here ? "the set did not cancel the stop" : "a late set cancelled the stop")
+                                           : (want_here ? "acted one superframe late" : "acted one superframe early"));
+  }
+  *seen = further == 0 ? '.' : further == 1 ? '+' : '?';
+
+  // Go on with the new profile, or start again, and check the whole line
+  if (kind == SweepKind::kSwitch) {
+    bench->load_profile(second);
+  } else if (kind == SweepKind::kStop) {
+    bench->enable();
+  }
+  bench->run_superframes(1, kWatchdog);
+  bench->stop(kWatchdog);
+  return finish_step(*bench, step);
+}
+
+Result case_boundary_sweep(const std::vector<SweepPoint>& points) {
+  for (const auto& point : points) {
+    czf::Rng rng(txtb::named_seed("seed_tx_boundary_sweep_" + point.tag));
+    czf::Profile profile = txtb::make_profile(point.wait.shape, rng);
+    ProfileShape second_shape{48, 4, 9, 4, false, false};
+    czf::Profile second = txtb::make_profile(second_shape, rng);
+    Result result;
+    if (!valid_or_fail(profile, &result) || !valid_or_fail(second, &result)) return result;
+    for (SweepKind kind : {SweepKind::kStop, SweepKind::kSwitch, SweepKind::kCancel}) {
+      // A superframe that has all its payload stops at once on a clear, so no set can cancel it
+      if (kind == SweepKind::kCancel && point.wait.short_bits == 0) continue;
+      std::string seen;
+      for (int lag = -1; lag <= kLastActingLag + 2; lag++) {
+        char mark = '?';
+        Result one = run_sweep_step(point, profile, second, kind, lag, &mark);
+        seen += mark;
+        if (!one.pass) return one;
+      }
+      const char* name = kind == SweepKind::kStop ? "stop" : kind == SweepKind::kSwitch ? "switch" : "set after a clear";
+      std::printf("%s:   %s %s at lags -1 to %d: %s (. acted at this boundary, + did not)\n", g_suite.c_str(),
+                  point.tag.c_str(), name, kLastActingLag + 2, seen.c_str());
+    }
+  }
+  return Result();
+}
+
+const std::vector<SweepPoint> kSweepCommon = {
+    {"z28_beat_end", {{28, 4, 16, 4, false, false}, 32, 3, 32}},
+    {"z28_next_payload", {{28, 4, 16, 4, false, false}, 128, 1, 0}},
+    {"z34_beat_end", {{34, 4, 16, 4, false, false}, 32, 2, 64}},
+    {"z17_mid_beat", {{17, 4, 16, 4, false, false}, 80, 3, 48}},
+    {"z17_aw_only", {{17, 4, 16, 4, false, false}, 128, 7, 32}},
+    {"z64_parity_beats", {{64, 8, 24, 4, false, false}, 64, 1, 192}},
+    {"short_z16_beat_end", {{16, 4, 8, 4, false, false}, 32, 5, 96}},
+    {"short_z21_mid_beat", {{21, 4, 12, 4, false, false}, 32, 2, 64}},
+};
+
 const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false},
                                                      {17, 7, 15, 8, false, true},
                                                      {24, 4, 8, 4, false, false},
@@ -867,6 +1141,27 @@ int main(int argc, char** argv) {
                      });
   }
   add_short_cases(cases, set);
+
+  // Stops, switches and cancelled stops while a superframe waits for its payload
+  std::vector<SweepPoint> sweep = kSweepCommon;
+  if (!layout) sweep.push_back({"z256_parity_beats", {{256, 16, 32, 4, false, false}, 64, 1, 192}});
+  const WaitPoint wait_z28{{28, 4, 16, 4, false, false}, 32, 3, 32};
+  const WaitPoint wait_z34{{34, 4, 16, 4, false, false}, 32, 2, 64};
+  const WaitPoint wait_z16{{16, 4, 8, 4, false, false}, 32, 5, 96};
+  const WaitPoint wait_z17{{17, 4, 16, 4, false, false}, 80, 3, 48};
+  add_cases(cases, {
+                       {"late_stop_z28", [wait_z28] { return case_late_stop("z28", wait_z28); }},
+                       {"late_switch_z34", [wait_z34] { return case_late_switch("z34", wait_z34, 39); }},
+                       {"late_stop_short_z16", [wait_z16] { return case_late_stop("short_z16", wait_z16); }},
+                       {"late_switch_short_z16", [wait_z16] { return case_late_switch("short_z16", wait_z16, 20); }},
+                       {"late_stop_z17", [wait_z17] { return case_late_stop("z17", wait_z17); }},
+                       {"late_switch_z17", [wait_z17] { return case_late_switch("z17", wait_z17, 20); }},
+                       {"cancel_waiting_short_z21",
+                        [] { return case_cancel_waiting("short_z21", {{21, 4, 12, 4, false, false}, 32, 2, 64}); }},
+                       {"cancel_waiting_z17", [wait_z17] { return case_cancel_waiting("z17", wait_z17); }},
+                       {"cancel_race", case_cancel_race},
+                       {"boundary_sweep", [sweep] { return case_boundary_sweep(sweep); }},
+                   });
 
   // Run only the cases named by +case= arguments, when there are any
   std::vector<std::string> only;
