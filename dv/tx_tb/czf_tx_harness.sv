@@ -67,10 +67,8 @@ module czf_tx_harness
   assign sf_start = user.sf_start;
   assign sf_offset = user.sf_offset;
 
-  // Show that the framer has taken a stop: it is off, or it places the last
-  // parity tail before going off (state 3 is SEQ_TAIL)
-  assign framer_stopping = u_tx.seq_idle ||
-      (32'(u_tx.u_framer.mode_q) == 3 && u_tx.u_framer.tail_flush_q);
+  // Show that the framer has taken a stop
+  assign framer_stopping = u_tx.seq_idle;
 
   czf_tx u_tx (
       .clk(clk),

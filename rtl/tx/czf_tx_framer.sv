@@ -44,7 +44,6 @@ module czf_tx_framer
     SEQ_IDLE,
     SEQ_SYS,
     SEQ_PAR,
-    SEQ_TAIL,
     SEQ_HELD,
     SEQ_FLUSH
   } seq_e;
@@ -96,8 +95,6 @@ module czf_tx_framer
   logic prefix_d;
   logic first_q;
   logic first_d;
-  logic tail_flush_q;
-  logic tail_flush_d;
   logic [AW_LEN_W-1:0] aw_left_q;
   logic [AW_LEN_W-1:0] aw_left_d;
   span_t base_q;
@@ -126,8 +123,6 @@ module czf_tx_framer
 
   // Plan a whole beat of a short profile
   logic short_q;
-  logic short_stop;
-  span_t short_hi;
   span_t short_next_base;
   logic [CW_INDEX_W-1:0] short_retired;
   plan_t short_plan;
@@ -140,7 +135,6 @@ module czf_tx_framer
       .clk(clk),
       .rst_n(rst_n),
       .ctrl(ctrl),
-      .hold(hold),
       .k_len(k_len),
       .n_len(n_len),
       .step(seq_step && !cancel),
@@ -150,8 +144,6 @@ module czf_tx_framer
       .start(start_q),
       .short_cw(short_q),
       .plan(short_plan),
-      .stop(short_stop),
-      .hi(short_hi),
       .retired(short_retired),
       .next_base(short_next_base)
   );
@@ -165,7 +157,6 @@ module czf_tx_framer
     par_end_d = par_end_q;
     prefix_d = prefix_q;
     first_d = first_q;
-    tail_flush_d = tail_flush_q;
     aw_left_d = aw_left_q;
     base_d = base_q;
     plan_d = '0;
@@ -180,8 +171,9 @@ module czf_tx_framer
     aw_run2 = '0;
 
     unique case (mode_q)
+      // Start once the piece that stopped the side has dropped its payload
       SEQ_IDLE: begin
-        if (ctrl.tx_enable && !hold) begin
+        if (ctrl.tx_enable && !hold && !plan_v) begin
           mode_d = SEQ_SYS;
           cw_d = '0;
           start_d = '0;
@@ -199,14 +191,9 @@ module czf_tx_framer
       if (short_q) begin
         plan_emit = 1'b1;
         plan_d = short_plan;
-        if (short_stop) begin
-          mode_d  = ctrl.tx_enable ? SEQ_HELD : SEQ_IDLE;
-          start_d = (ctrl.tx_enable && short_hi != span_t'(LINE_W)) ? pos_t'(short_hi) : '0;
-        end else begin
-          start_d = '0;
-          cw_d = cw_q + short_retired;
-          base_d = short_next_base;
-        end
+        start_d = '0;
+        cw_d = cw_q + short_retired;
+        base_d = short_next_base;
       end else begin
         plan_emit = 1'b1;
         plan_d.has_sys = 1'b1;
@@ -269,16 +256,6 @@ module czf_tx_framer
         end
       end
 
-      SEQ_TAIL: begin
-        plan_emit = 1'b1;
-        plan_d.hi = start_q;
-        plan_d.has_pre = 1'b1;
-        plan_d.beat_end = tail_flush_q;
-        plan_d.stop = tail_flush_q;
-        mode_d = tail_flush_q ? SEQ_IDLE : SEQ_HELD;
-        if (tail_flush_q) start_d = '0;
-      end
-
       // Close a held partial beat and drop a partly used payload beat
       SEQ_FLUSH: begin
         plan_emit = 1'b1;
@@ -290,7 +267,7 @@ module czf_tx_framer
       end
 
       SEQ_HELD: begin
-        if (!hold) begin
+        if (!hold && !plan_v) begin
           if (ctrl.tx_enable) begin
             mode_d = SEQ_SYS;
             cw_d = '0;
@@ -309,64 +286,44 @@ module czf_tx_framer
       default: mode_d = SEQ_IDLE;
     endcase
 
-    // Move to the next codeword, or stop at a superframe boundary
+    // Move to the next codeword. The sequencer always goes on into the next
+    // superframe, and a stop or a switch cuts that superframe's first piece.
     if (cw_done) begin
-      if (cw_q != CW_INDEX_W'(CW_LAST) || (ctrl.tx_enable && !hold)) begin
-        mode_d = SEQ_SYS;
-        cw_d = cw_q + 1'b1;
-        start_d = next_start;
-        sys_end_d = span_t'(next_start) + k_len;
-        par_end_d = span_t'(next_start) + n_len;
-        prefix_d = !same_beat && (next_start != '0);
-        first_d = 1'b1;
-        aw_left_d = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
+      mode_d = SEQ_SYS;
+      cw_d = cw_q + 1'b1;
+      start_d = next_start;
+      sys_end_d = span_t'(next_start) + k_len;
+      par_end_d = span_t'(next_start) + n_len;
+      prefix_d = !same_beat && (next_start != '0);
+      first_d = 1'b1;
+      aw_left_d = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
 
-        // Start the next codeword in this piece when its run reaches the beat end
-        join_here = same_beat && !prefix_q && (span_t'(next_start) + k_len > span_t'(LINE_W)) &&
-            ($signed(span_t'(next_start)) >= $signed(join_min));
-        if (join_here) begin
-          plan_d.hi = pos_t'(LINE_W);
-          plan_d.beat_end = 1'b1;
-          plan_d.has_run2 = 1'b1;
-          plan_d.run2_lo = next_start;
-          plan_d.suf_hi = next_start;
-          start_d = '0;
-          sys_end_d = span_t'(next_start) + k_len - span_t'(LINE_W);
-          par_end_d = span_t'(next_start) + n_len - span_t'(LINE_W);
-          first_d = 1'b0;
-          run2_len = pos_t'(LINE_W) - next_start;
-          aw_next = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
-          aw_run2 = (pos_t'(aw_next) < run2_len) ? aw_next : AW_LEN_W'(run2_len);
-          aw_left_d = aw_next - aw_run2;
-          plan_d.run2_pay_lo = next_start + pos_t'(aw_run2);
-          plan_d.pay_cnt = plan_d.pay_cnt + run2_len - pos_t'(aw_run2);
-          if (cw_q == CW_INDEX_W'(CW_LAST)) begin
-            plan_d.aw_lo = next_start;
-            plan_d.aw_cnt = aw_run2;
-            plan_d.aw_base = '0;
-            plan_d.sf_start = 1'b1;
-            plan_d.sf_offset = next_start;
-            plan_d.run2_sf = 1'b1;
-          end
-        end
-      end else if (!ctrl.tx_enable) begin
-        if (same_beat || next_start == '0) begin
-          plan_d.beat_end = 1'b1;
-          plan_d.stop = 1'b1;
-          mode_d = SEQ_IDLE;
-          start_d = '0;
-        end else begin
-          mode_d = SEQ_TAIL;
-          start_d = next_start;
-          tail_flush_d = 1'b1;
-        end
-      end else begin
-        start_d = next_start;
-        if (same_beat || next_start == '0) begin
-          mode_d = SEQ_HELD;
-        end else begin
-          mode_d = SEQ_TAIL;
-          tail_flush_d = 1'b0;
+      // Start the next codeword in this piece when its run reaches the beat end
+      join_here = same_beat && !prefix_q && (span_t'(next_start) + k_len > span_t'(LINE_W)) &&
+          ($signed(span_t'(next_start)) >= $signed(join_min));
+      if (join_here) begin
+        plan_d.hi = pos_t'(LINE_W);
+        plan_d.beat_end = 1'b1;
+        plan_d.has_run2 = 1'b1;
+        plan_d.run2_lo = next_start;
+        plan_d.suf_hi = next_start;
+        start_d = '0;
+        sys_end_d = span_t'(next_start) + k_len - span_t'(LINE_W);
+        par_end_d = span_t'(next_start) + n_len - span_t'(LINE_W);
+        first_d = 1'b0;
+        run2_len = pos_t'(LINE_W) - next_start;
+        aw_next = (cw_q == CW_INDEX_W'(CW_LAST)) ? ctrl.aw_len : '0;
+        aw_run2 = (pos_t'(aw_next) < run2_len) ? aw_next : AW_LEN_W'(run2_len);
+        aw_left_d = aw_next - aw_run2;
+        plan_d.run2_pay_lo = next_start + pos_t'(aw_run2);
+        plan_d.pay_cnt = plan_d.pay_cnt + run2_len - pos_t'(aw_run2);
+        if (cw_q == CW_INDEX_W'(CW_LAST)) begin
+          plan_d.aw_lo = next_start;
+          plan_d.aw_cnt = aw_run2;
+          plan_d.aw_base = '0;
+          plan_d.sf_start = 1'b1;
+          plan_d.sf_offset = next_start;
+          plan_d.run2_sf = 1'b1;
         end
       end
     end
@@ -398,7 +355,6 @@ module czf_tx_framer
       par_end_q <= '0;
       prefix_q <= 1'b0;
       first_q <= 1'b0;
-      tail_flush_q <= 1'b0;
       aw_left_q <= '0;
       base_q <= '0;
     end else if (cancel) begin
@@ -412,7 +368,6 @@ module czf_tx_framer
       par_end_q <= par_end_d;
       prefix_q <= prefix_d;
       first_q <= first_d;
-      tail_flush_q <= tail_flush_d;
       aw_left_q <= aw_left_d;
       base_q <= base_d;
     end
@@ -445,10 +400,8 @@ module czf_tx_framer
   logic [1:0] fifo_count;
   logic accept_en;
 
-  // Keep taking payload while a planned piece waits for it. The piece that
-  // stops the side is planned as the sequencer goes idle, and it can still
-  // need the end of the last codeword's run.
-  assign accept_en = (mode_q != SEQ_IDLE) || plan_v;
+  // Take payload while the side runs or holds
+  assign accept_en = (mode_q != SEQ_IDLE);
   assign fifo_in_valid = s_axis_txp_tvalid && s_axis_txp_tready;
   assign s_axis_txp_tready = fifo_in_ready && accept_en;
 
@@ -485,30 +438,120 @@ module czf_tx_framer
   assign used_end = (POS_W + 1)'(win_off) + (POS_W + 1)'(plan_q.pay_cnt);
   assign need_next = used_end > (POS_W + 1)'(LINE_W);
   assign avail = ((plan_q.pay_cnt == '0) || win_v[0]) && (!need_next || win_v[1]);
-  assign f1_fire = plan_v && avail && (!f2_v || slot_ready);
-  assign plan_take = f1_fire;
 
-  // A superframe whose first piece still waits for payload has not started, so
-  // a stop or a switch takes effect there instead of waiting for the source. A
-  // piece that only starts the superframe is swapped for the one that would
-  // have closed the previous superframe, and a piece that joined the start to
-  // the previous superframe's end loses its second run. A stop always leaves a
-  // piece, to drop a partly used payload beat.
-  // A short piece is cut at the superframe start, dropping every run and
-  // parity of the new superframe.
+  // Register the stop and switch requests, to keep the inputs off the piece
+  // handshake
+  logic enable_q;
+  logic hold_q;
+  logic stop_req;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+      hold_q   <= 1'b0;
+    end else begin
+      enable_q <= ctrl.tx_enable;
+      hold_q   <= hold;
+    end
+  end
+
+  assign stop_req = !enable_q || hold_q;
+
+  // Find the pieces that start a superframe
   logic cancel_alone;
   logic cancel_joined;
   logic cancel_short;
+  logic sf_piece;
 
   assign cancel_alone = !plan_q.short_cw && plan_q.sf_start && plan_q.sys_first && !plan_q.run2_sf;
   assign cancel_joined = !plan_q.short_cw && plan_q.run2_sf;
   assign cancel_short = plan_q.short_cw && plan_q.sf_cut;
-  assign cancel = plan_v && !avail && (cancel_alone || cancel_joined || cancel_short) &&
-      (!ctrl.tx_enable || hold);
-  assign cancel_stop = !ctrl.tx_enable;
+  assign sf_piece = cancel_alone || cancel_joined || cancel_short;
+
+  // Decide each superframe boundary at the payload input, two cycles after
+  // the transfer of the new superframe's first payload bit, whatever the
+  // sequencer is doing. boundary_gap counts the payload bits taken past the
+  // next undecided boundary. A request wins once the superframe before has
+  // all its payload, and then no later boundary is decided until the side
+  // starts again.
+  localparam int unsigned GAP_W = SPAN_W + 4;
+  localparam int unsigned GO_MAX = 3;
+
+  typedef logic signed [GAP_W-1:0] gap_t;
+
+  gap_t boundary_gap;
+  gap_t sf_payload;
+  gap_t taken_bits;
+  logic push_q;
+  logic run_start;
+  logic running;
+  logic decide_go;
+  logic decide_cut;
+  logic [1:0] go_count;
+  logic cut_pending;
+  logic cut_stop;
+
+  assign run_start = (mode_q == SEQ_IDLE || mode_q == SEQ_HELD) && mode_d == SEQ_SYS;
+  assign running = (mode_q == SEQ_SYS || mode_q == SEQ_PAR) && !cut_pending;
+  assign decide_cut = running && stop_req && (boundary_gap >= 0);
+  assign decide_go = running && !stop_req && (boundary_gap > 0) && (go_count != 2'(GO_MAX));
+
+  // Count the payload already in the window and the queue when the side starts
+  assign taken_bits = (win_v[0] ? gap_t'(LINE_W - 32'(win_off)) : '0) +
+      (win_v[1] ? gap_t'(LINE_W) : '0) + gap_t'(fifo_count) * gap_t'(LINE_W);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sf_payload <= '0;
+      push_q <= 1'b0;
+      boundary_gap <= '0;
+      go_count <= '0;
+      cut_pending <= 1'b0;
+      cut_stop <= 1'b0;
+    end else begin
+      sf_payload <= gap_t'(k_len) * gap_t'(CW_PER_SF) - gap_t'(ctrl.aw_len);
+      push_q <= fifo_in_valid;
+      if (run_start) begin
+        boundary_gap <= taken_bits;
+        go_count <= '0;
+        cut_pending <= 1'b0;
+      end else begin
+        boundary_gap <= boundary_gap + (push_q ? gap_t'(LINE_W) : '0) - (decide_go ? sf_payload : '0);
+        go_count <= go_count + 2'(decide_go) - 2'(plan_take && sf_piece);
+        if (decide_cut) begin
+          cut_pending <= 1'b1;
+          cut_stop <= !enable_q;
+        end
+      end
+    end
+  end
+
+  // A piece that starts a superframe waits for the decision of its boundary.
+  // A cut replaces it by the piece that closes the superframe before: a piece
+  // that only starts the superframe keeps its parity tail, a joined piece
+  // loses its second run, and a short piece drops every run and parity of the
+  // new superframe. A stop always leaves a piece, to drop a partly used
+  // payload beat.
+  logic sf_wait;
+  pos_t keep_cnt;
+  logic [POS_W:0] keep_end;
+  logic keep_avail;
+
+  assign sf_wait = sf_piece && (go_count == '0) && !decide_go;
+
+  // Wait for the payload of the superframe before
+  assign keep_cnt = cancel_alone ? '0 : plan_q.pay_first;
+  assign keep_end = (POS_W + 1)'(win_off) + (POS_W + 1)'(keep_cnt);
+  assign keep_avail = (keep_cnt == '0) || (win_v[0] && (keep_end <= (POS_W + 1)'(LINE_W) || win_v[1]));
+
+  assign cancel = plan_v && sf_piece && (go_count == '0) && cut_pending && keep_avail;
+  assign cancel_stop = cut_stop;
   assign cancel_emit = cancel_stop || cancel_joined || plan_q.has_pre ||
       (cancel_short && plan_q.cut_lo != plan_q.sys_lo);
   assign cancel_start = cancel_short ? plan_q.cut_lo : cancel_joined ? plan_q.run2_lo : plan_q.sys_lo;
+
+  assign f1_fire = plan_v && avail && (!f2_v || slot_ready) && !sf_wait;
+  assign plan_take = f1_fire;
 
   always_comb begin
     if (cancel_short) begin
@@ -730,6 +773,14 @@ module czf_tx_framer
       span_t'({1'b0, start_q})
   ))
   else $error("czf_tx_framer: short codeword start out of range");
+
+  // The queue and the window hold 1,024 payload bits and a superframe carries
+  // at least 449, so no more than three boundaries are ever decided ahead
+  assert property (@(posedge clk) disable iff (!rst_n)
+      running && !stop_req && (boundary_gap > 0) |-> go_count != 2'(GO_MAX))
+  else $error("czf_tx_framer: boundary decision held back");
+  assert property (@(posedge clk) disable iff (!rst_n) sf_piece && plan_take |-> go_count != '0 || decide_go)
+  else $error("czf_tx_framer: superframe started without its decision");
 
   // A cancelled piece never races the sequencer
   assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !seq_step && !f1_fire)

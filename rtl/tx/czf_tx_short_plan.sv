@@ -12,7 +12,6 @@ module czf_tx_short_plan
     input logic rst_n,
 
     input ctrl_t ctrl,
-    input logic  hold,
 
     input logic [SPAN_W-1:0] k_len,
     input logic [SPAN_W-1:0] n_len,
@@ -25,14 +24,11 @@ module czf_tx_short_plan
 
     output logic                   short_cw,
     output plan_t                  plan,
-    output logic                   stop,
-    output logic  [    SPAN_W-1:0] hi,
     output logic  [CW_INDEX_W-1:0] retired,
     output logic  [    SPAN_W-1:0] next_base
 );
 
   localparam int unsigned LINE_W = CFG.LINE_W;
-  localparam int unsigned CW_LAST = CW_PER_SF - 1;
   localparam int unsigned SHORT_CWS = 3;
 
   typedef logic [SPAN_W-1:0] span_t;
@@ -120,9 +116,9 @@ module czf_tx_short_plan
   end
 
   // Plan the beat. Codeword 0 of the three is the oldest one whose parity has
-  // not ended, starting at base from the beat start.
-  logic go_on;
-  logic [1:0] stop_index;
+  // not ended, starting at base from the beat start. The beat always goes on
+  // into the next superframe, and the framer cuts it at the superframe start
+  // when it stops or switches.
   logic [1:0] retired_count;
 
   always_comb begin
@@ -135,19 +131,7 @@ module czf_tx_short_plan
     logic ends_here[SHORT_CWS];
     int unsigned slot_index;
 
-    go_on = ctrl.tx_enable && !hold;
     for (int i = 0; i < SHORT_CWS; i++) index[i] = cw + CW_INDEX_W'(i);
-
-    // Stop after codeword 7 when its parity ends in this beat
-    stop = 1'b0;
-    stop_index = '0;
-    for (int i = SHORT_CWS - 2; i >= 0; i--) begin
-      if (index[i] == CW_INDEX_W'(CW_LAST) && place_q[i].par_ends_in_beat && !go_on) begin
-        stop = 1'b1;
-        stop_index = 2'(i);
-      end
-    end
-    hi = stop ? place_q[stop_index].par_end : span_t'(LINE_W);
 
     retired_count = '0;
     for (int i = 0; i < SHORT_CWS - 1; i++) begin
@@ -159,10 +143,11 @@ module czf_tx_short_plan
     plan.short_cw = 1'b1;
     plan.has_sys = 1'b1;
     plan.sys_lo = start;
-    plan.hi = pos_t'(hi);
+    plan.hi = pos_t'(LINE_W);
+    plan.beat_end = 1'b1;
     slot_index = 0;
     for (int i = 0; i < SHORT_CWS; i++) begin
-      included[i] = (i == 0 || place_q[i].start_in_beat) && !(stop && 2'(i) > stop_index);
+      included[i] = (i == 0 || place_q[i].start_in_beat);
       run_open[i] = included[i] && !place_q[i].run_empty;
       run_hi[i] = run_open[i] ? place_q[i].run_hi : place_q[i].run_lo;
       pay_lo[i] = place_q[i].run_lo;
@@ -209,19 +194,17 @@ module czf_tx_short_plan
         ((plan.cut_index == 2'd0) ? '0 :
          (plan.cut_index == 2'd1) ? plan.run2_cum : plan.run3_cum) :
         plan.pay_cnt;
-    plan.beat_end = !stop || hi == span_t'(LINE_W) || !ctrl.tx_enable;
-    plan.stop = stop && !ctrl.tx_enable;
   end
 
   // Step to the oldest codeword left open
   assign retired   = CW_INDEX_W'(retired_count);
   assign next_base = place_q[retired_count].cw_start - span_t'(LINE_W);
 
-  // Settings used by the receive side and the long plan only, and the base,
+  // Settings used by the receive side and the rest of the framer, and the base,
   // which only the assertions read
   logic unused_fields;
-  assign unused_fields = ^{ctrl.rx_enable, ctrl.aw_word, ctrl.tolerance, ctrl.presync, ctrl.loss,
-                           base};
+  assign unused_fields = ^{ctrl.tx_enable, ctrl.rx_enable, ctrl.aw_word, ctrl.tolerance,
+                           ctrl.presync, ctrl.loss, base};
 
 `ifndef SYNTHESIS
   // Registered positions follow the base
