@@ -205,9 +205,12 @@ valid rules) were reviewed again from the documents alone.
        a superframe. ``TX_IDLE`` stays low and every framer setting write is
        refused.
      - medium
-     - The framer also stops while it waits for the first payload of a
-       superframe.
-     - ``make test-tx``: enable, no payload, disable.
+     - The framer decides each superframe boundary at the payload input
+       from the registered enable and hold. A request takes the boundary at
+       once when the superframe before has all its payload, also while the
+       side waits for the first payload of the next superframe.
+     - ``make test-tx``: ``dry_source`` (enable, no payload, disable),
+       ``late_stop_z28``, ``boundary_sweep``.
    * - 19
      - As documented, the pass-one-only sweep pushed Q values that pass two
        never pops, so a sweep over every layer overflows the Q buffer.
@@ -372,8 +375,8 @@ not run says so.
        whole and pass at both corners. No core slice has completed a layout.
    * - 14, 16, 18
      - ``mode_tx_enable_toggle``, ``mode_rx_enable_toggle``, the register
-       tests and the ``disable`` and ``dry_source`` cases of ``make test-tx``
-       pass.
+       tests and the ``disable``, ``dry_source``, ``late_stop_z28`` and
+       ``boundary_sweep`` cases of ``make test-tx`` pass.
    * - 22, 23, 25
      - ``make test-out`` passes, with the event at the ``tlast`` transfer and
        ``default_limit_no_gap``. ``make test-top-layout`` passes

@@ -139,8 +139,8 @@ end, parity end and alignment word end of that codeword and the next two in
 registers, and cuts up to three systematic runs from them. A third
 payload funnel fills the third run. The piece lists each codeword whose
 systematic run ends in the beat, with its start and its end. The superframe
-boundary can fall anywhere in the piece, and a stop, a switch or a cancelled
-superframe start cuts the piece there, as for a long profile.
+boundary can fall anywhere in the piece, and a stop or a switch cuts the
+piece there, as for a long profile.
 
 The short encoder ``czf_tx_short_encoder`` takes the pieces of a short profile
 and computes the parity of both listed codewords in parallel. Its six stages
@@ -198,9 +198,9 @@ registered from the header a cycle earlier, and an assertion in
 therefore be stable for two cycles before ``hold`` falls. The switch changes
 it at the first entry of the schedule broadcast and keeps ``hold`` asserted
 to the end of the broadcast. The framer meets 533 MHz at full size with
-a worst slack of 160.3 ps before placement, on a path from the input
-``ctrl.tx_enable`` through the stop decision into the registered sequencer
-state, and 432.5 ps between flops (``make synth``, run
+a worst slack of 111.3 ps before placement, on a path from the input
+``ctrl.tx_enable`` through the start of the sequencer into the registered
+plan state, and 316.4 ps between flops, in 46,981 cells (``make synth``, run
 ``full/czf_tx_framer``).
 
 Interfaces
@@ -241,30 +241,54 @@ Interfaces
 Stopping and switching
 ----------------------
 
-The framer looks at ``tx_enable`` and ``tx_hold`` when it reaches the end of
-the parity of codeword 7. If ``tx_enable`` is clear, the beat that holds the
-end of the superframe is closed with zeros after it, the rest of a partly used
-payload beat is dropped, and the side stops. If ``tx_hold`` is high instead,
-the framer stops there and keeps its position in the beat, and the gearbox
-keeps the partial beat. ``tx_held`` rises once every piece has left the
-encoder and the gearbox. After the broadcast and the fall of ``tx_hold`` the
-framer starts the new profile's superframe at the kept position, so the line
-stays contiguous. If ``tx_enable`` was cleared while the side was held, the
+The framer decides each superframe boundary at the payload input, whatever
+the sequencer is doing. It registers ``tx_enable`` and ``tx_hold`` and counts
+the payload bits taken on ``s_axis_txp`` against the payload of a
+superframe (``8*k`` minus ``aw_len``). A request, a low ``tx_enable`` or a
+high ``tx_hold``, acts at a boundary when it is present at the unit's inputs
+in at least one cycle from the cycle after the transfer of the last payload
+bit of the superframe before to the cycle after the transfer of the first
+payload bit of the next superframe. The decision falls two cycles after the
+transfer of that first payload bit at the latest. A request that is gone
+again before the window opens has no effect, so a clear that is set again
+before the superframe has all its payload never stops the side, and a
+request that comes after the window acts at the boundary after. Because only
+the payload input and the two requests take part, the decision does not
+depend on ``m_axis_txc_tready`` or on how far the line lags the payload.
+
+A ``CTRL`` write reaches the unit one cycle after it completes, and a select
+raises ``tx_hold`` two cycles after it completes. The first piece of a
+superframe waits for its boundary to be decided, even when it holds only
+alignment bits. Up to three boundaries can be decided ahead of the
+sequencer, because the queue and the window hold 1,024 payload bits and a
+superframe carries at least 449.
+
+The sequencer always plans on into the next superframe. When the boundary
+stops or switches the side, the first piece of the new superframe is cut at
+the superframe start once the payload of the superframe before is in the
+window. A piece that only starts the superframe is replaced by the parity
+tail it began with, a piece that joined the end of codeword 7 to the new
+superframe's first run loses the second run, and a short piece drops every
+run and parity from the superframe start on.
+
+If ``tx_enable`` is clear, the beat that holds the end of the superframe is
+closed with zeros after it, the rest of a partly used payload beat is
+dropped, and the side stops. If ``tx_hold`` is high instead, the framer stops
+there and keeps its position in the beat, and the gearbox keeps the partial
+beat. ``tx_held`` rises once every piece has left the encoder and the
+gearbox. After the broadcast and the fall of ``tx_hold`` the framer starts
+the new profile's superframe at the kept position, so the line stays
+contiguous. If ``tx_enable`` was cleared while the side was held, the
 partial beat is closed with zeros, the rest of a partly used payload beat is
 dropped and the side stops. A stopped side starts again at bit 0 of a new
-beat. The piece that stops the side can hold the end of the run of codeword 7,
-so ``s_axis_txp_tready`` stays available until that piece has its payload.
-Payload beats taken after it are kept for the next start.
+beat. Payload beats taken after the piece that stops the side are kept for
+the next start, and they count as taken in the cycle in which the side
+starts.
 
-The framer plans the first piece of the next superframe before its payload
-arrives. While that piece still waits for payload, no bit of the superframe has
-been placed, so a clear of ``tx_enable`` or a rise of ``tx_hold`` is taken there
-as well. The waiting piece is replaced by the one that closes the previous
-superframe as described above. If the piece joined the previous superframe's
-last parity to the new superframe's first run, only the second run is dropped.
-Without this, a stop or a switch would wait for payload that the source may
-never send. A superframe whose first piece holds only alignment bits has
-started once that piece is placed, so it still needs its payload.
+While the side waits for the first payload of the next superframe and the
+superframe before has all its payload, a request takes the boundary at
+once, so a stop or a switch never waits for payload that the source may
+never send.
 
 Throughput
 ----------
@@ -496,10 +520,13 @@ start marks, the zero padding after a stop and the absence of any extra line
 bits are checked as well. Each wait has a watchdog. A rate case fails when the
 line is idle in any cycle of its window.
 
-A disable pulse can reach a superframe boundary while the framer waits for
-the first payload of the next superframe, and the stop then takes effect. The
-harness shows when the framer has taken a stop, and the testbench finishes
-such a stop, starts the side again and reports the number of these pulses.
+A disable pulse stops the side when it meets the window of a boundary, as
+given under Stopping and switching. The testbench finds that boundary from
+the cycles in which it transferred the payload beats. When the window gives a
+stop, it finishes the stop, checks the number of superframes before it,
+starts the side again and reports the number of these pulses. The harness
+shows when the framer has taken a stop, and any other stop while
+``tx_enable`` is high fails the case.
 The layout build runs every case below except the default code, the fixed
 n = 128 profile and the rate cases of Z above 64 or of the small long
 profiles. Of the short rate cases it runs n = 128, 136, 192 at Z = 24 and 255
@@ -580,3 +607,36 @@ with ``mb`` = 4. ``z36_rate`` runs in the layout build only.
      - 40 stops after one to eight superframes of a Z = 18, n = 360 profile,
        with payload offered in 30 % of the cycles, each stop given 20,000
        cycles to reach ``tx_idle``
+   * - ``late_stop_z28``
+     - A clear 300 cycles into a wait for the last 32 payload bits of the
+       third superframe of a Z = 28, ``nb`` = 16 profile, with payload
+       offered again 200 cycles later. The line must end with that
+       superframe, and the payload after the clear must wait for the next
+       start.
+   * - ``late_switch_z34``
+     - A switch request while the second superframe of a Z = 34, ``nb`` = 16
+       profile (17 beats) waits for its last 64 payload bits, with payload
+       39 cycles later. The new profile must start right after that
+       superframe.
+   * - ``late_stop_short_z16``, ``late_switch_short_z16``
+     - The same for n = 128, with the fifth superframe 96 payload bits short
+   * - ``late_stop_z17``, ``late_switch_z17``
+     - The same for Z = 17, ``nb`` = 16 and an alignment word of 80 bits,
+       with the third superframe 48 bits short. The superframe ends inside a
+       beat, in a piece of its own in the layout build and joined to the next
+       run at full size.
+   * - ``cancel_waiting_short_z21``, ``cancel_waiting_z17``
+     - A clear that is set again 0 to 8 cycles later while the superframe
+       waits for its last 64 (48) payload bits, with payload 28 cycles after
+       the set. The side must not stop and no payload bit may be lost.
+   * - ``cancel_race``
+     - Payload at the full rate for all but the last 128 payload bits of the
+       fourth superframe of an n = 128 profile. A clear 0 to 10 cycles after
+       the last transfer is set again 4 cycles later, and payload comes back
+       3 cycles after the set. The side must not stop.
+   * - ``boundary_sweep``
+     - A clear, a switch request and a set after a clear, each from one
+       cycle before to three cycles after the transfer that ends a wait, at
+       eight waiting points (nine at full size, with 16 parity beats at
+       Z = 256). Every request in the window of Stopping and switching must
+       act at the boundary and every later one at the next.
