@@ -1,0 +1,608 @@
+// Transmit superframe boundary cases
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+#include <string>
+#include <vector>
+
+#include "Vtop.h"
+#include "tests.h"
+
+namespace top_tb {
+namespace {
+
+// A clear or a select that completes more than this many cycles after the payload transfer that
+// decides a boundary acts at the boundary after it
+constexpr long kUndecidedCycles = 4;
+
+// Cycles allowed for a stop, a switch or a stalled line to settle
+constexpr long kSettleLimit = 20000;
+
+constexpr long kNever = std::numeric_limits<long>::max();
+
+long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
+
+long payload_per_superframe(const czf::Profile& profile, const czf::FramerSettings& framer) {
+  return 8L * profile.k() - framer.aw_len;
+}
+
+std::string describe(const czf::Profile& profile) {
+  return "Z " + std::to_string(profile.z) + ", mb " + std::to_string(profile.mb) + ", nb " +
+         std::to_string(profile.nb) + " (n " + std::to_string(profile.n()) + ", superframe " +
+         std::to_string(8L * profile.n()) + " line bits)";
+}
+
+std::string join(const std::vector<long>& values) {
+  std::string text;
+  for (long value : values) text += (text.empty() ? "" : ", ") + std::to_string(value);
+  return text.empty() ? "none" : text;
+}
+
+// Reset, write the framer settings and load the profiles into slots 1 on, the first one active
+void start_fresh(Bench& b, const czf::FramerSettings& framer, const std::vector<const czf::Profile*>& profiles) {
+  b.txp.on = false;
+  b.txp.limit = -1;
+  b.txp.gap = 0.0;
+  b.txc.stall = 0.0;
+  b.reset_and_wait_ready();
+  b.write_framer(framer);
+  for (size_t i = 0; i < profiles.size(); ++i)
+    use_profile(b, static_cast<int>(i) + 1, *profiles[i], i == 0, false);
+  b.clear_records();
+}
+
+// Offer exactly count more payload beats, or one every cycle from now on when count is negative
+void offer(Bench& b, long count) {
+  b.txp.limit = count < 0 ? -1 : b.txp.offered + count;
+  b.txp.on = true;
+}
+
+long beats_taken(const Bench& b) { return static_cast<long>(b.txp.taken.size()) / kLine; }
+
+// Wait until every offered beat is taken and the line has been quiet for 64 cycles
+void wait_line_stalled(Bench& b) {
+  b.require(b.wait_for([&] { return !b.txp.valid && b.txp.offered >= b.txp.limit; }, kSettleLimit),
+            "the offered payload beats were not all taken (" + b.describe() + ")");
+  size_t beats = b.txc.cycles.size();
+  long quiet_since = b.cycle;
+  long end = b.cycle + kSettleLimit;
+  while (b.cycle - quiet_since < 64) {
+    b.require(b.cycle < end, "the line never stalled for the missing payload");
+    b.tick();
+    if (b.txc.cycles.size() != beats) {
+      beats = b.txc.cycles.size();
+      quiet_since = b.cycle;
+    }
+  }
+}
+
+bool wait_tx_idle(Bench& b, long limit) {
+  long end = b.cycle + limit;
+  while (b.cycle < end)
+    if (b.read(kRegStatus) & kStTxIdle) return true;
+  return false;
+}
+
+bool wait_switch_done(Bench& b, long limit) {
+  long end = b.cycle + limit;
+  while (b.cycle < end)
+    if (!(b.read(kRegStatus) & kStTxSwitchPending)) return true;
+  return false;
+}
+
+// Clear the enable with payload flowing and wait for the stop
+void stop_side(Bench& b) {
+  b.write(kRegCtrl, 0);
+  b.check(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the final clear");
+  b.txp.on = false;
+  b.run(50);
+}
+
+// Write that records the cycle of its completing edge
+long timed_write(Bench& b, uint16_t addr, uint32_t data) {
+  b.apb_start(true, addr, data);
+  long done = -1;
+  while (b.apb_busy()) {
+    b.tick();
+    done = b.cycle - 1;
+  }
+  ApbResult result = b.apb_finish();
+  b.check(!result.error, "write of " + hex(data) + " to " + hex(addr) + " got pslverr");
+  return done;
+}
+
+// Expected content of one run of the line: the listed superframes, then as many of the tail
+// profile as the line shows, at least tail_min of them
+struct RunWant {
+  std::vector<const czf::Profile*> superframes;
+  const czf::Profile* tail = nullptr;
+  int tail_min = 0;
+};
+
+// Compare the runs recorded since the records were cleared with the model, and describe the first
+// difference. Run r starts at line bit starts[r]. Every run takes the payload in arrival order,
+// starting with the beat after the last one that the run before it used.
+std::string compare_runs(Bench& b, const czf::FramerSettings& framer, const std::vector<long>& starts,
+                         const std::vector<RunWant>& wants) {
+  const Bits& line = b.txc.line;
+  const Bits& payload = b.txp.taken;
+  long payload_at = 0;
+  for (size_t r = 0; r < starts.size(); ++r) {
+    const long begin = starts[r];
+    const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
+    const std::string run = starts.size() > 1 ? "run " + std::to_string(r) + ": " : "";
+    std::vector<long> seen;
+    for (long mark : b.txc.marks)
+      if (mark >= begin && mark < end) seen.push_back(mark);
+
+    // Lay out the expected superframes
+    const RunWant& want = wants[r];
+    std::vector<const czf::Profile*> sequence = want.superframes;
+    if (want.tail)
+      while (sequence.size() < seen.size() || sequence.size() < want.superframes.size() + want.tail_min)
+        sequence.push_back(want.tail);
+    std::vector<long> expect;
+    long at = begin;
+    for (const czf::Profile* profile : sequence) {
+      expect.push_back(at);
+      at += 8L * profile->n();
+    }
+    if (seen != expect)
+      return run + "superframes start at line bits " + join(seen) + ", expected " + join(expect);
+    if (end != round_up(at))
+      return run + "line ends at bit " + std::to_string(end) + ", expected " + std::to_string(round_up(at));
+
+    // Compare every line bit with the model on the payload taken
+    at = begin;
+    for (size_t s = 0; s < sequence.size(); ++s) {
+      const czf::Profile& profile = *sequence[s];
+      long need = payload_per_superframe(profile, framer);
+      if (payload_at + need > static_cast<long>(payload.size()))
+        return run + "superframe " + std::to_string(s) + " needs payload up to bit " +
+               std::to_string(payload_at + need) + ", " + std::to_string(payload.size()) + " bits were taken";
+      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
+      Bits model = czf::tx_superframe(profile, framer, chunk);
+      for (size_t bit = 0; bit < model.size(); ++bit)
+        if (model[bit] != line[at + static_cast<long>(bit)])
+          return run + "superframe " + std::to_string(s) + " at line bit " + std::to_string(at) +
+                 " differs from the model first at line bit " + std::to_string(at + static_cast<long>(bit));
+      at += static_cast<long>(model.size());
+      payload_at += need;
+    }
+    for (long bit = at; bit < end; ++bit)
+      if (line[bit]) return run + "nonzero line bit " + std::to_string(bit) + " after the last superframe";
+    payload_at = round_up(payload_at);
+  }
+  return "";
+}
+
+// Payload bit whose transfer decides the boundary after superframe boundary of a run: the first
+// payload bit of the next superframe, or the last one of this superframe when the next
+// superframe's first line beat holds only alignment bits. Boundary -1 is the start of the run.
+long reference_bit(const czf::Profile& profile, const czf::FramerSettings& framer, int boundary) {
+  const long next_start = (boundary + 1) * 8L * profile.n();
+  const bool alignment_only = next_start % kLine + framer.aw_len >= kLine;
+  return (boundary + 1) * payload_per_superframe(profile, framer) - (alignment_only ? 1 : 0);
+}
+
+long transfer_cycle(const Bench& b, long bit) {
+  size_t beat = static_cast<size_t>(bit / kLine);
+  return beat < b.txp.cycles.size() ? b.txp.cycles[beat] : kNever;
+}
+
+RunWant repeat(const czf::Profile& profile, int count) {
+  RunWant want;
+  want.superframes.assign(count, &profile);
+  return want;
+}
+
+// Stop or switch while a superframe waits for its last payload bits. The source gives every
+// payload bit up to short_bits before the end of superframe waiting, the line stalls there,
+// and 300 cycles later the clear (or the select of next) is written. Payload comes again every
+// cycle payload_delay cycles after it.
+void late_boundary(Bench& b, const czf::Profile& profile, const czf::Profile* next, int waiting, long short_bits,
+                   long payload_delay) {
+  czf::FramerSettings framer = framer_with_len(32);
+  std::printf("  %s, AW_LEN %d\n", describe(profile).c_str(), framer.aw_len);
+  if (next) std::printf("  selected profile: %s\n", describe(*next).c_str());
+  std::vector<const czf::Profile*> profiles = {&profile};
+  if (next) profiles.push_back(next);
+  start_fresh(b, framer, profiles);
+
+  // Feed all but the last short_bits payload bits of the waiting superframe
+  const long given = (waiting + 1) * payload_per_superframe(profile, framer) - short_bits;
+  b.require(given % kLine == 0, "the short superframe does not end the payload on a beat boundary");
+  offer(b, given / kLine);
+  b.write(kRegCtrl, 1);
+  wait_line_stalled(b);
+  b.run(300);
+  b.check(static_cast<long>(b.txc.marks.size()) == waiting + 1,
+          "superframe " + std::to_string(waiting) + " has not started before the event, superframes start at " +
+              join(b.txc.marks));
+  std::printf("  line waits at bit %zu in superframe %d, %ld payload bits short\n", b.txc.line.size(), waiting,
+              short_bits);
+
+  // Clear or select, then payload every cycle
+  long event = next ? timed_write(b, kRegTxSelect, 2) : timed_write(b, kRegCtrl, 0);
+  b.run(payload_delay);
+  offer(b, -1);
+  std::printf("  %s at cycle %ld, payload every cycle from cycle %ld\n", next ? "TX_SELECT 2" : "CTRL 0", event,
+              b.cycle);
+
+  std::vector<long> starts = {0};
+  std::vector<RunWant> wants = {repeat(profile, waiting + 1)};
+  if (!next) {
+    // Check the stop, then start again
+    b.check(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the clear");
+    long stopped = static_cast<long>(b.txc.line.size());
+    b.run(1000);
+    b.check(static_cast<long>(b.txc.line.size()) == stopped, "line beats after TX_IDLE rose");
+    std::printf("  side stopped with %zu superframes, line ends at bit %ld\n", b.txc.marks.size(), stopped);
+    starts.push_back(stopped);
+    wants.push_back(RunWant{{}, &profile, 2});
+    b.write(kRegCtrl, 1);
+  } else {
+    b.check(wait_switch_done(b, kSettleLimit), "transmit switch did not complete");
+    b.check(tx_active_of(b.read(kRegStatus)) == 2, "TX_ACTIVE is not 2 after the switch");
+    wants.back().tail = next;
+    wants.back().tail_min = 2;
+  }
+
+  // Let two more superframes out, then stop
+  size_t marks = b.txc.marks.size();
+  b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 3; }, kSettleLimit), "line stopped after the event");
+  stop_side(b);
+  std::string seen = compare_runs(b, framer, starts, wants);
+  b.check(seen.empty(), seen);
+  if (seen.empty()) std::printf("  %zu superframes match the model\n", b.txc.marks.size());
+}
+
+void stop_late_z28(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(28, 4, 16, 2, b.data_rng);
+  late_boundary(b, profile, nullptr, 2, 32, 200);
+}
+
+void stop_late_short(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
+  late_boundary(b, profile, nullptr, 4, 96, 200);
+}
+
+// Superframe of 11.25 beats that ends at bit 64 of its last beat
+void stop_late_mid_beat(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(24, 4, 15, 2, b.data_rng);
+  late_boundary(b, profile, nullptr, 0, 32, 200);
+}
+
+void switch_late_z34(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(34, 4, 16, 2, b.data_rng);
+  czf::Profile next = make_profile(40, 4, 12, 2, b.data_rng);
+  late_boundary(b, profile, &next, 1, 64, 39);
+}
+
+void switch_late_short(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
+  czf::Profile next = make_profile(24, 4, 8, 2, b.data_rng);
+  late_boundary(b, profile, &next, 4, 96, 39);
+}
+
+void switch_late_mid_beat(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(24, 4, 15, 2, b.data_rng);
+  czf::Profile next = make_profile(34, 4, 16, 2, b.data_rng);
+  late_boundary(b, profile, &next, 0, 32, 39);
+}
+
+// Clear and set again while a superframe waits for its last payload bits: the set comes before
+// the boundary, so the side must not stop
+void cancelled_stop(Bench& b, const czf::Profile& profile, int waiting, long short_bits, long gap, long payload_delay,
+                    int& failures) {
+  czf::FramerSettings framer = framer_with_len(32);
+  start_fresh(b, framer, {&profile});
+  const long given = (waiting + 1) * payload_per_superframe(profile, framer) - short_bits;
+  b.require(given % kLine == 0, "the short superframe does not end the payload on a beat boundary");
+  offer(b, given / kLine);
+  b.write(kRegCtrl, 1);
+  wait_line_stalled(b);
+  b.run(300);
+
+  // Clear, set after the gap, then payload every cycle
+  long clear = timed_write(b, kRegCtrl, 0);
+  b.run(gap);
+  long set = timed_write(b, kRegCtrl, 1);
+  b.run(payload_delay);
+  offer(b, -1);
+  size_t marks = b.txc.marks.size();
+  b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 2; }, kSettleLimit), "line stopped after the set");
+  stop_side(b);
+
+  RunWant want = repeat(profile, waiting + 1);
+  want.tail = &profile;
+  want.tail_min = 2;
+  std::string seen = compare_runs(b, framer, {0}, {want});
+  std::printf("  gap %ld: clear at cycle %ld, set at cycle %ld: %s\n", gap, clear, set,
+              seen.empty() ? "no stop, line matches the model" : seen.c_str());
+  b.check(seen.empty(), "gap " + std::to_string(gap) + ": " + seen);
+  failures += seen.empty() ? 0 : 1;
+}
+
+void cancel_gaps_z21(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(21, 4, 12, 2, b.data_rng);
+  std::printf("  %s, AW_LEN 32, superframe 1 ends at bit 192 of line beat 15\n", describe(profile).c_str());
+  int failures = 0;
+  for (long gap = 0; gap <= 8; ++gap) cancelled_stop(b, profile, 1, 64, gap, 28, failures);
+  std::printf("  %d of 9 gaps failed\n", failures);
+}
+
+// Payload at the full rate stops 128 bits before the end of superframe 11 (line bit 12,288). The
+// clear is written clear_delay cycles after the last beat is taken, the set four cycles after the
+// clear and payload comes again four cycles after the set. Superframe 11 cannot end before the
+// set, so a clear that counts for the boundary after it is cancelled. A clear that completes within
+// kUndecidedCycles of the transfer deciding the boundary before superframe 11 may stop the side
+// there instead, and the set then starts a new run at the next beat.
+void cancel_race_short(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
+  czf::FramerSettings framer = framer_with_len(32);
+  const int waiting = 11;
+  const long given = (waiting + 1) * payload_per_superframe(profile, framer) - 128;
+  const long boundary_before = waiting * 8L * profile.n();
+  std::printf("  %s, AW_LEN 32, payload stops at bit %ld, superframe %d from line bit %ld to %ld\n",
+              describe(profile).c_str(), given, waiting, boundary_before, (waiting + 1) * 8L * profile.n());
+  int failures = 0;
+  for (long clear_delay = 0; clear_delay <= 8; ++clear_delay) {
+    start_fresh(b, framer, {&profile});
+    offer(b, given / kLine);
+    b.write(kRegCtrl, 1);
+    b.require(b.wait_for([&] { return static_cast<long>(b.txp.taken.size()) >= given; }, kSettleLimit),
+              "payload not taken");
+    b.run(clear_delay);
+    long clear = timed_write(b, kRegCtrl, 0);
+    b.run(4);
+    long set = timed_write(b, kRegCtrl, 1);
+    b.run(4);
+    offer(b, -1);
+    size_t marks = b.txc.marks.size();
+    b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 3; }, kSettleLimit), "line stopped after the set");
+    stop_side(b);
+
+    // Judge against both outcomes the rule can allow
+    const long offset = clear - transfer_cycle(b, reference_bit(profile, framer, waiting - 1));
+    RunWant go_on;
+    go_on.tail = &profile;
+    go_on.tail_min = waiting + 3;
+    std::string seen = compare_runs(b, framer, {0}, {go_on});
+    std::string outcome = "no stop";
+    if (!seen.empty() && offset <= kUndecidedCycles &&
+        compare_runs(b, framer, {0, boundary_before}, {repeat(profile, waiting), RunWant{{}, &profile, 1}}).empty()) {
+      seen.clear();
+      outcome = "stop before superframe " + std::to_string(waiting) + " and a new run";
+    }
+    std::printf("  clear %+ld cycles from the transfer deciding line bit %ld, set %ld cycles after the clear: %s\n",
+                offset, boundary_before, set - clear, seen.empty() ? outcome.c_str() : seen.c_str());
+    b.check(seen.empty(), "clear " + std::to_string(offset) + " cycles from the deciding transfer: " + seen);
+    failures += seen.empty() ? 0 : 1;
+  }
+  std::printf("  %d of 9 clear cycles failed\n", failures);
+}
+
+// Timing rule of a clear or a select. The boundary after superframe j is decided by the transfer
+// of the payload beat that holds the first payload bit of superframe j + 1, or its last payload
+// bit when the first line beat of superframe j + 1 holds only alignment bits. An event that
+// completes before that transfer acts at that boundary, one that completes more than
+// kUndecidedCycles after it acts at a later boundary.
+
+enum class Event { kClear, kSelect };
+enum class Feed { kWaiting, kFlowing };
+
+struct RuleSetup {
+  const czf::Profile* profile;
+  const czf::Profile* other;
+  czf::FramerSettings framer;
+  std::vector<int> superframes;  // the boundaries after these superframes are swept
+};
+
+struct TrialResult {
+  long offset;  // event completion minus the reference transfer of the swept boundary
+  int acted;    // boundary the event acted at, -1 for the start of the run
+  bool fits;
+  bool allowed;
+};
+
+// One trial: fresh start, the event at a chosen cycle, then the line judged by the rule. In the
+// waiting feed the payload stops before the reference beat and is released lead cycles after the
+// access starts (before it when lead is negative). In the flowing feed payload comes every cycle
+// and the access starts lead cycles after the reference beat minus four is taken.
+TrialResult rule_trial(Bench& b, const RuleSetup& setup, int s, Event event, Feed feed, long lead) {
+  const czf::Profile& profile = *setup.profile;
+  start_fresh(b, setup.framer, {setup.profile, setup.other});
+  const long reference_beat = reference_bit(*setup.profile, setup.framer, s) / kLine;
+
+  // Bring the line up to the event
+  long access_at = 0;
+  long release_at = -1;
+  if (feed == Feed::kWaiting) {
+    offer(b, reference_beat);
+    b.write(kRegCtrl, 1);
+    wait_line_stalled(b);
+    b.check(static_cast<int>(b.txc.marks.size()) == s + 1,
+            "superframe " + std::to_string(s) + " has not started while the source waits");
+    access_at = std::max(0L, -lead);
+    release_at = access_at + lead;
+  } else {
+    offer(b, -1);
+    b.write(kRegCtrl, 1);
+    b.require(b.wait_for([&] { return beats_taken(b) >= reference_beat - 4; }, kSettleLimit), "payload not taken");
+    access_at = lead;
+  }
+
+  // Start the access and release the payload on their cycles
+  long done = -1;
+  for (long i = 0; done < 0 || i <= release_at; ++i) {
+    if (i == access_at) {
+      if (event == Event::kClear) b.apb_start(true, kRegCtrl, 0);
+      else b.apb_start(true, kRegTxSelect, 2);
+    }
+    if (i == release_at) offer(b, -1);
+    b.tick();
+    if (i >= access_at && done < 0 && !b.apb_busy()) done = b.cycle - 1;
+  }
+  ApbResult access = b.apb_finish();
+  b.check(!access.error, "event write got pslverr");
+
+  // Finish the run
+  if (event == Event::kClear) {
+    b.check(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the clear");
+    b.txp.on = false;
+    b.run(50);
+  } else {
+    b.check(wait_switch_done(b, kSettleLimit), "transmit switch did not complete");
+    size_t marks = b.txc.marks.size();
+    b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 2; }, kSettleLimit), "line stopped after the switch");
+    stop_side(b);
+  }
+
+  // Find the boundary the event acted at
+  const long reference_transfer = transfer_cycle(b, reference_bit(*setup.profile, setup.framer, s));
+  const bool reference_never = reference_transfer == kNever;
+  TrialResult result{reference_never ? kNever : done - reference_transfer, -1, false, false};
+  std::string seen;
+  for (int acted = -1; acted <= s + 6 && !result.fits; ++acted) {
+    RunWant want = repeat(profile, acted + 1);
+    if (event == Event::kSelect) {
+      want.tail = setup.other;
+      want.tail_min = 1;
+    }
+    std::string why = compare_runs(b, setup.framer, {0}, {want});
+    result.fits = why.empty();
+    if (result.fits) result.acted = acted;
+    if (acted == s) seen = why;
+  }
+
+  // Judge the boundary by the rule
+  if (result.fits) {
+    long reference = transfer_cycle(b, reference_bit(*setup.profile, setup.framer, result.acted));
+    bool late_enough = reference == kNever || done <= reference + kUndecidedCycles;
+    bool not_due_earlier = true;
+    for (int j = -1; j < result.acted; ++j) not_due_earlier = not_due_earlier && done >= transfer_cycle(b, reference_bit(*setup.profile, setup.framer, j));
+    result.allowed = late_enough && not_due_earlier;
+  }
+  std::string what = !result.fits        ? "the line fits no boundary (" + seen + ")"
+                     : result.acted < 0 ? std::string("acts at the start of the run")
+                                        : "acts at the boundary after superframe " + std::to_string(result.acted);
+  std::string when = reference_never ? "before the reference beat, which was never taken"
+                                     : std::to_string(result.offset) + " cycles from the reference transfer";
+  std::printf("  lead %+ld: %s completes %s, %s%s\n", lead, event == Event::kClear ? "clear" : "select", when.c_str(),
+              what.c_str(), result.fits && !result.allowed ? ", which the rule does not allow" : "");
+  b.check(result.allowed, std::string(event == Event::kClear ? "clear" : "select") + " completing " + when + ": " +
+                              what + (result.fits ? ", not allowed by the rule" : ""));
+  return result;
+}
+
+void boundary_rule(Bench& b, const RuleSetup& setup, Event event, Feed feed) {
+  const czf::Profile& profile = *setup.profile;
+  std::printf("  %s, AW_LEN %d\n", describe(profile).c_str(), setup.framer.aw_len);
+  if (event == Event::kSelect) std::printf("  selected profile: %s\n", describe(*setup.other).c_str());
+  const long first = feed == Feed::kWaiting ? -7 : 0;
+  const long last = feed == Feed::kWaiting ? 8 : 14;
+  int bad = 0;
+  int trials = 0;
+  for (int s : setup.superframes) {
+    const long next_start = (s + 1) * 8L * profile.n();
+    const long reference = reference_bit(profile, setup.framer, s);
+    const bool alignment_only = reference < (s + 1) * payload_per_superframe(profile, setup.framer);
+    std::printf("  boundary after superframe %d at line bit %ld, reference payload bit %ld (%s), %ld payload bits of "
+                "superframe %d in its beat\n",
+                s, next_start, reference,
+                alignment_only ? "its last payload bit, the next superframe's first line beat holds only alignment bits"
+                               : "first payload bit of the next superframe",
+                (s + 1) * payload_per_superframe(profile, setup.framer) - reference / kLine * kLine, s);
+    long lowest = kNever;
+    long highest = -kNever;
+    for (long lead = first; lead <= last; ++lead) {
+      TrialResult result = rule_trial(b, setup, s, event, feed, lead);
+      bad += result.allowed ? 0 : 1;
+      ++trials;
+      if (result.offset == kNever) continue;
+      lowest = std::min(lowest, result.offset);
+      highest = std::max(highest, result.offset);
+    }
+    std::printf("  completions from %+ld to %+ld cycles of the reference transfer\n", lowest, highest);
+  }
+  std::printf("  %d of %d trials break the rule\n", bad, trials);
+}
+
+// Superframes of 14 beats, waiting for 192 and 32 payload bits
+RuleSetup long_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
+  profile = make_profile(28, 4, 16, 2, b.data_rng);
+  other = make_profile(40, 4, 12, 2, b.data_rng);
+  return {&profile, &other, framer_with_len(32), {1, 2}};
+}
+
+// Superframes of four beats, waiting for 96 and 32 payload bits
+RuleSetup short_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
+  profile = make_profile(16, 4, 8, 2, b.data_rng);
+  other = make_profile(24, 4, 8, 2, b.data_rng);
+  return {&profile, &other, framer_with_len(32), {4, 6}};
+}
+
+// Odd superframes of Z 21, nb 16 start at bit 128 of a beat, so AW_LEN 128 fills that beat
+RuleSetup alignment_long_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
+  profile = make_profile(21, 4, 16, 2, b.data_rng);
+  other = make_profile(28, 4, 16, 2, b.data_rng);
+  return {&profile, &other, framer_with_len(128), {0, 2}};
+}
+
+// Superframe 1 of Z 21, nb 12 starts at bit 224 of a beat, so AW_LEN 32 fills that beat
+RuleSetup alignment_short_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
+  profile = make_profile(21, 4, 12, 2, b.data_rng);
+  other = make_profile(24, 4, 8, 2, b.data_rng);
+  return {&profile, &other, framer_with_len(32), {0}};
+}
+
+template <RuleSetup (*Make)(Bench&, czf::Profile&, czf::Profile&), Event kEvent, Feed kFeed>
+void rule_case(Bench& b, const Options&) {
+  czf::Profile profile;
+  czf::Profile other;
+  boundary_rule(b, Make(b, profile, other), kEvent, kFeed);
+}
+
+}  // namespace
+
+const std::vector<TestCase>& tx_boundary_tests() {
+  static const std::vector<TestCase> tests = {
+      {"tx_boundary_stop_late_z28", stop_late_z28, true, 200000, Build::kLayout},
+      {"tx_boundary_stop_late_short", stop_late_short, true, 200000, Build::kLayout},
+      {"tx_boundary_stop_late_mid_beat", stop_late_mid_beat, true, 200000, Build::kLayout},
+      {"tx_boundary_switch_late_z34", switch_late_z34, true, 200000, Build::kLayout},
+      {"tx_boundary_switch_late_short", switch_late_short, true, 200000, Build::kLayout},
+      {"tx_boundary_switch_late_mid_beat", switch_late_mid_beat, true, 200000, Build::kLayout},
+      {"tx_boundary_cancel_gaps_z21", cancel_gaps_z21, true, 400000, Build::kLayout},
+      {"tx_boundary_cancel_race_short", cancel_race_short, true, 400000, Build::kLayout},
+      {"tx_boundary_rule_clear_long", rule_case<long_setup, Event::kClear, Feed::kWaiting>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_clear_short", rule_case<short_setup, Event::kClear, Feed::kWaiting>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_clear_aw_only_long", rule_case<alignment_long_setup, Event::kClear, Feed::kWaiting>, true,
+       1000000, Build::kLayout},
+      {"tx_boundary_rule_clear_aw_only_short", rule_case<alignment_short_setup, Event::kClear, Feed::kWaiting>, true,
+       1000000, Build::kLayout},
+      {"tx_boundary_rule_clear_flowing_long", rule_case<long_setup, Event::kClear, Feed::kFlowing>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_clear_flowing_short", rule_case<short_setup, Event::kClear, Feed::kFlowing>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_select_long", rule_case<long_setup, Event::kSelect, Feed::kWaiting>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_select_short", rule_case<short_setup, Event::kSelect, Feed::kWaiting>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_select_aw_only_long", rule_case<alignment_long_setup, Event::kSelect, Feed::kWaiting>, true,
+       1000000, Build::kLayout},
+      {"tx_boundary_rule_select_aw_only_short", rule_case<alignment_short_setup, Event::kSelect, Feed::kWaiting>,
+       true, 1000000, Build::kLayout},
+      {"tx_boundary_rule_select_flowing_long", rule_case<long_setup, Event::kSelect, Feed::kFlowing>, true, 1000000,
+       Build::kLayout},
+      {"tx_boundary_rule_select_flowing_short", rule_case<short_setup, Event::kSelect, Feed::kFlowing>, true, 1000000,
+       Build::kLayout},
+  };
+  return tests;
+}
+
+}  // namespace top_tb
