@@ -23,7 +23,7 @@ namespace top_tb { const std::vector<TestCase>& control_tests(); }
 namespace top_tb { const std::vector<TestCase>& datapath_tests(); }
 
 // Cases listed as known issues in the README
-static const std::set<std::string> kExpectedFailures = {};
+static const std::set<std::string> kExpectedFailures = {"rate_tx_z17"};
 
 // Place a case that its file leaves unmarked. Register cases stay on the full-size build until
 // they are marked, because the layout build starts with no profile on either side.

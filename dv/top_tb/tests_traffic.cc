@@ -529,7 +529,40 @@ void tx_rate(Bench& b, int z) {
   tx_rate(b, profile, 3L * 8 * profile.n() / kLine + 8, "z" + std::to_string(z));
 }
 
-void tx_rate_z17(Bench& b, const Options&) { tx_rate(b, 17); }
+// Line busy fraction over 4,000 cycles after two superframes, with payload offered every cycle.
+// The line is always ready, so every cycle with m_axis_txc_tvalid high is a transfer.
+void tx_rate_window(Bench& b, const czf::Profile& profile, const czf::FramerSettings& framer, const std::string& label) {
+  b.clear_records();
+  b.write(kRegCtrl, 1);
+  b.txp.on = true;
+  const size_t warm_beats = 2 * 8 * static_cast<size_t>(profile.n()) / kLine;
+  b.require(b.wait_for([&] { return b.txc.cycles.size() >= warm_beats; }, 20000), "line never started");
+  const long window = 4000;
+  long start = b.cycle;
+  size_t before = b.txc.cycles.size();
+  b.run(window);
+  double busy = static_cast<double>(b.txc.cycles.size() - before) / static_cast<double>(window);
+  std::printf("  AW_LEN %d: window from cycle %ld, %zu line beats in %ld cycles\n", framer.aw_len, start,
+              b.txc.cycles.size() - before, window);
+  target(b, "tx_line_busy_" + label, busy, "of cycles", 1.0, true);
+  b.txp.on = false;
+  b.run(4);
+  TxCheck check = check_tx_line(b, {&profile}, framer, b.txp.taken, 0, b.txc.line, b.txc.marks, 0,
+                                static_cast<long>(b.txc.line.size()), label);
+  std::printf("  %d superframes checked against the model\n", check.superframes);
+}
+
+// Z 17, nb 20 at the shortest and the longest alignment word
+void tx_rate_z17(Bench& b, const Options&) {
+  czf::Profile profile = rate_profile(b, 17);
+  for (int aw_len : {32, 128}) {
+    b.reset_and_wait_ready();
+    czf::FramerSettings framer = framer_with_len(aw_len);
+    b.write_framer(framer);
+    use_profile(b, 1, profile, true, false);
+    tx_rate_window(b, profile, framer, "z17_aw" + std::to_string(aw_len));
+  }
+}
 void tx_rate_z64(Bench& b, const Options&) { tx_rate(b, 64); }
 void tx_rate_z100(Bench& b, const Options&) { tx_rate(b, 100); }
 void tx_rate_z256(Bench& b, const Options&) { tx_rate(b, 256); }
@@ -1145,7 +1178,8 @@ const std::vector<TestCase>& traffic_tests() {
       {"corner_z17_shift16", z17_shift16, true, 60000, Build::kLayout},
       {"corner_row_weight_32", row_weight_32, true, 60000, Build::kLayout},
       {"corner_zero_llrs", zero_llrs, true, 40000},
-      {"rate_tx_z17", tx_rate_z17, true, 30000},
+      {"rate_tx_z17", tx_rate_z17, true, 30000, Build::kLayout},
+      {"rate_tx_z17_full", tx_rate_z17, true, 30000},
       {"rate_tx_z64", tx_rate_z64, true, 30000, Build::kLayout},
       {"rate_tx_z100", tx_rate_z100, true, 30000},
       {"rate_tx_z256", tx_rate_z256, true, 30000},
