@@ -371,10 +371,18 @@ void cancel_race_short(Bench& b, const Options&) {
     go_on.tail_min = waiting + 3;
     std::string seen = compare_runs(b, framer, {0}, {go_on});
     std::string outcome = "no stop";
-    if (!seen.empty() && offset <= kUndecidedCycles &&
-        compare_runs(b, framer, {0, boundary_before}, {repeat(profile, waiting), RunWant{{}, &profile, 1}}).empty()) {
-      seen.clear();
-      outcome = "stop before superframe " + std::to_string(waiting) + " and a new run";
+    for (int stopped = waiting; stopped <= waiting + 1 && !seen.empty(); ++stopped) {
+      const long at = stopped * 8L * profile.n();
+      if (!compare_runs(b, framer, {0, at}, {repeat(profile, stopped), RunWant{{}, &profile, 1}}).empty()) continue;
+      outcome = "stop after superframe " + std::to_string(stopped - 1) + " and a new run at line bit " +
+                std::to_string(at) + ", payload bits " + std::to_string(stopped * payload_per_superframe(profile, framer)) +
+                " to " + std::to_string(round_up(stopped * payload_per_superframe(profile, framer)) - 1) + " not sent";
+      if (stopped == waiting && offset <= kUndecidedCycles) {
+        seen.clear();
+        outcome += ", allowed this close to the deciding transfer";
+      } else {
+        seen = outcome;
+      }
     }
     std::printf("  clear %+ld cycles from the transfer deciding line bit %ld, set %ld cycles after the clear: %s\n",
                 offset, boundary_before, set - clear, seen.empty() ? outcome.c_str() : seen.c_str());
@@ -509,8 +517,8 @@ void boundary_rule(Bench& b, const RuleSetup& setup, Event event, Feed feed) {
     const long next_start = (s + 1) * 8L * profile.n();
     const long reference = reference_bit(profile, setup.framer, s);
     const bool alignment_only = reference < (s + 1) * payload_per_superframe(profile, setup.framer);
-    std::printf("  boundary after superframe %d at line bit %ld, reference payload bit %ld (%s), %ld payload bits of "
-                "superframe %d in its beat\n",
+    std::printf("  boundary after superframe %d at line bit %ld, reference payload bit %ld (%s), the reference beat "
+                "holds the last %ld payload bits of superframe %d\n",
                 s, next_start, reference,
                 alignment_only ? "its last payload bit, the next superframe's first line beat holds only alignment bits"
                                : "first payload bit of the next superframe",
