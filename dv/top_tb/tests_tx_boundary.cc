@@ -197,6 +197,16 @@ RunWant repeat(const czf::Profile& profile, int count) {
   return want;
 }
 
+// Name a stop after count superframes followed by a new run at the next beat, if that is what the
+// line shows, with the payload bits it dropped
+std::string stop_and_restart(Bench& b, const czf::FramerSettings& framer, const czf::Profile& profile, int count) {
+  const long at = round_up(count * 8L * profile.n());
+  if (!compare_runs(b, framer, {0, at}, {repeat(profile, count), RunWant{{}, &profile, 1}}).empty()) return "";
+  const long used = count * payload_per_superframe(profile, framer);
+  return "stop after superframe " + std::to_string(count - 1) + " and a new run at line bit " + std::to_string(at) +
+         ", payload bits " + std::to_string(used) + " to " + std::to_string(round_up(used) - 1) + " not sent";
+}
+
 // Stop or switch while a superframe waits for its last payload bits. The source gives every
 // payload bit up to short_bits before the end of superframe waiting, the line stalls there,
 // and 300 cycles later the clear (or the select of next) is written. Payload comes again every
@@ -319,6 +329,8 @@ void cancelled_stop(Bench& b, const czf::Profile& profile, int waiting, long sho
   want.tail = &profile;
   want.tail_min = 2;
   std::string seen = compare_runs(b, framer, {0}, {want});
+  std::string stop = seen.empty() ? "" : stop_and_restart(b, framer, profile, waiting + 1);
+  if (!stop.empty()) seen = stop;
   std::printf("  gap %ld: clear at cycle %ld, set at cycle %ld: %s\n", gap, clear, set,
               seen.empty() ? "no stop, line matches the model" : seen.c_str());
   b.check(seen.empty(), "gap " + std::to_string(gap) + ": " + seen);
@@ -372,11 +384,9 @@ void cancel_race_short(Bench& b, const Options&) {
     std::string seen = compare_runs(b, framer, {0}, {go_on});
     std::string outcome = "no stop";
     for (int stopped = waiting; stopped <= waiting + 1 && !seen.empty(); ++stopped) {
-      const long at = stopped * 8L * profile.n();
-      if (!compare_runs(b, framer, {0, at}, {repeat(profile, stopped), RunWant{{}, &profile, 1}}).empty()) continue;
-      outcome = "stop after superframe " + std::to_string(stopped - 1) + " and a new run at line bit " +
-                std::to_string(at) + ", payload bits " + std::to_string(stopped * payload_per_superframe(profile, framer)) +
-                " to " + std::to_string(round_up(stopped * payload_per_superframe(profile, framer)) - 1) + " not sent";
+      std::string stop = stop_and_restart(b, framer, profile, stopped);
+      if (stop.empty()) continue;
+      outcome = stop;
       if (stopped == waiting && offset <= kUndecidedCycles) {
         seen.clear();
         outcome += ", allowed this close to the deciding transfer";
