@@ -519,8 +519,8 @@ void boundary_rule(Bench& b, const RuleSetup& setup, Event event, Feed feed) {
   const czf::Profile& profile = *setup.profile;
   std::printf("  %s, AW_LEN %d\n", describe(profile).c_str(), setup.framer.aw_len);
   if (event == Event::kSelect) std::printf("  selected profile: %s\n", describe(*setup.other).c_str());
-  const long first = feed == Feed::kWaiting ? -7 : 0;
-  const long last = feed == Feed::kWaiting ? 8 : 14;
+  const long first = feed == Feed::kWaiting ? -kUndecidedCycles - 3 : 0;
+  const long last = feed == Feed::kWaiting ? kUndecidedCycles + 3 : 2 * kUndecidedCycles + 6;
   int bad = 0;
   int trials = 0;
   for (int s : setup.superframes) {
