@@ -12,9 +12,13 @@
 namespace top_tb {
 namespace {
 
-// A clear or a select that completes more than this many cycles after the payload transfer that
-// decides a boundary acts at the boundary after it
-constexpr long kUndecidedCycles = 4;
+// Rule of a boundary, from the cycle T of the payload transfer of the beat that holds the first
+// payload bit of the superframe after it. A clear or a select that completes before T acts at the
+// boundary, one that completes more than this many cycles after T acts at the boundary after,
+// and in between either may happen. A set after a clear that acts at the boundary cancels the
+// stop when it completes before the transfer of the last payload bit of the superframe before
+// the boundary, and does not when it completes more than this many cycles after that transfer.
+constexpr long kUndecidedCycles = 0;
 
 // Cycles allowed for a stop, a switch or a stalled line to settle
 constexpr long kSettleLimit = 20000;
@@ -177,13 +181,10 @@ std::string compare_runs(Bench& b, const czf::FramerSettings& framer, const std:
   return "";
 }
 
-// Payload bit whose transfer decides the boundary after superframe boundary of a run: the first
-// payload bit of the next superframe, or the last one of this superframe when the next
-// superframe's first line beat holds only alignment bits. Boundary -1 is the start of the run.
+// First payload bit of the superframe after the boundary that follows superframe boundary of a
+// run, whose transfer decides that boundary. Boundary -1 is the start of the run.
 long reference_bit(const czf::Profile& profile, const czf::FramerSettings& framer, int boundary) {
-  const long next_start = (boundary + 1) * 8L * profile.n();
-  const bool alignment_only = next_start % kLine + framer.aw_len >= kLine;
-  return (boundary + 1) * payload_per_superframe(profile, framer) - (alignment_only ? 1 : 0);
+  return (boundary + 1) * payload_per_superframe(profile, framer);
 }
 
 long transfer_cycle(const Bench& b, long bit) {
@@ -402,11 +403,8 @@ void cancel_race_short(Bench& b, const Options&) {
   std::printf("  %d of 9 clear cycles failed\n", failures);
 }
 
-// Timing rule of a clear or a select. The boundary after superframe j is decided by the transfer
-// of the payload beat that holds the first payload bit of superframe j + 1, or its last payload
-// bit when the first line beat of superframe j + 1 holds only alignment bits. An event that
-// completes before that transfer acts at that boundary, one that completes more than
-// kUndecidedCycles after it acts at a later boundary.
+// Sweeps of the cycle of a clear, a select or a cancelling set against the payload transfers
+// that decide a boundary, judged by the rule above
 
 enum class Event { kClear, kSelect };
 enum class Feed { kWaiting, kFlowing };
@@ -417,6 +415,18 @@ struct RuleSetup {
   czf::FramerSettings framer;
   std::vector<int> superframes;  // the boundaries after these superframes are swept
 };
+
+void describe_boundary(const czf::Profile& profile, const czf::FramerSettings& framer, int s) {
+  const long next_start = (s + 1) * 8L * profile.n();
+  const long reference = reference_bit(profile, framer, s);
+  const long in_beat = reference % kLine;
+  std::string where = in_beat ? "the reference beat holds the last " + std::to_string(in_beat) +
+                                    " payload bits of superframe " + std::to_string(s)
+                              : "superframe " + std::to_string(s) + " has all its payload before the reference beat";
+  if (next_start % kLine + framer.aw_len >= kLine) where += ", the next superframe's first line beat holds only alignment bits";
+  std::printf("  boundary after superframe %d at line bit %ld, reference payload bit %ld, %s\n", s, next_start,
+              reference, where.c_str());
+}
 
 struct TrialResult {
   long offset;  // event completion minus the reference transfer of the swept boundary
@@ -519,20 +529,12 @@ void boundary_rule(Bench& b, const RuleSetup& setup, Event event, Feed feed) {
   const czf::Profile& profile = *setup.profile;
   std::printf("  %s, AW_LEN %d\n", describe(profile).c_str(), setup.framer.aw_len);
   if (event == Event::kSelect) std::printf("  selected profile: %s\n", describe(*setup.other).c_str());
-  const long first = feed == Feed::kWaiting ? -kUndecidedCycles - 3 : 0;
-  const long last = feed == Feed::kWaiting ? kUndecidedCycles + 3 : 2 * kUndecidedCycles + 6;
+  const long first = feed == Feed::kWaiting ? -kUndecidedCycles - 6 : 0;
+  const long last = kUndecidedCycles + (feed == Feed::kWaiting ? 6 : 12);
   int bad = 0;
   int trials = 0;
   for (int s : setup.superframes) {
-    const long next_start = (s + 1) * 8L * profile.n();
-    const long reference = reference_bit(profile, setup.framer, s);
-    const bool alignment_only = reference < (s + 1) * payload_per_superframe(profile, setup.framer);
-    std::printf("  boundary after superframe %d at line bit %ld, reference payload bit %ld (%s), the reference beat "
-                "holds the last %ld payload bits of superframe %d\n",
-                s, next_start, reference,
-                alignment_only ? "its last payload bit, the next superframe's first line beat holds only alignment bits"
-                               : "first payload bit of the next superframe",
-                (s + 1) * payload_per_superframe(profile, setup.framer) - reference / kLine * kLine, s);
+    describe_boundary(profile, setup.framer, s);
     long lowest = kNever;
     long highest = -kNever;
     for (long lead = first; lead <= last; ++lead) {
@@ -555,11 +557,12 @@ RuleSetup long_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
   return {&profile, &other, framer_with_len(32), {1, 2}};
 }
 
-// Superframes of four beats, waiting for 96 and 32 payload bits
+// Superframes of four beats, waiting for 96 and 32 payload bits, and superframe 7, whose payload
+// ends with its 15th beat
 RuleSetup short_setup(Bench& b, czf::Profile& profile, czf::Profile& other) {
   profile = make_profile(16, 4, 8, 2, b.data_rng);
   other = make_profile(24, 4, 8, 2, b.data_rng);
-  return {&profile, &other, framer_with_len(32), {4, 6}};
+  return {&profile, &other, framer_with_len(32), {4, 6, 7}};
 }
 
 // Odd superframes of Z 21, nb 16 start at bit 128 of a beat, so AW_LEN 128 fills that beat
@@ -574,6 +577,86 @@ RuleSetup alignment_short_setup(Bench& b, czf::Profile& profile, czf::Profile& o
   profile = make_profile(21, 4, 12, 2, b.data_rng);
   other = make_profile(24, 4, 8, 2, b.data_rng);
   return {&profile, &other, framer_with_len(32), {0}};
+}
+
+// A clear completes while superframe s waits for its last payload bits, then the set access starts
+// and the beat holding those bits is released lead cycles after it (before it when lead is
+// negative). A set that the rule lets through stops the side after superframe s and starts a new
+// run at the next beat.
+bool cancel_trial(Bench& b, const RuleSetup& setup, int s, long lead, long& offset) {
+  const czf::Profile& profile = *setup.profile;
+  start_fresh(b, setup.framer, {setup.profile});
+  const long last_bit = reference_bit(profile, setup.framer, s) - 1;
+  offer(b, last_bit / kLine);
+  b.write(kRegCtrl, 1);
+  wait_line_stalled(b);
+  b.check(static_cast<int>(b.txc.marks.size()) == s + 1,
+          "superframe " + std::to_string(s) + " has not started while the source waits");
+  long clear = timed_write(b, kRegCtrl, 0);
+  b.run(20);
+
+  // Start the set and release the payload on their cycles
+  const long access_at = std::max(0L, -lead);
+  const long release_at = access_at + lead;
+  long done = -1;
+  for (long i = 0; done < 0 || i <= release_at; ++i) {
+    if (i == access_at) b.apb_start(true, kRegCtrl, 1);
+    if (i == release_at) offer(b, -1);
+    b.tick();
+    if (i >= access_at && done < 0 && !b.apb_busy()) done = b.cycle - 1;
+  }
+  b.check(!b.apb_finish().error, "set got pslverr");
+  size_t marks = b.txc.marks.size();
+  b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 2; }, kSettleLimit), "line stopped after the set");
+  stop_side(b);
+
+  // Judge the outcome by the rule
+  offset = done - transfer_cycle(b, last_bit);
+  RunWant go_on = repeat(profile, s + 1);
+  go_on.tail = &profile;
+  go_on.tail_min = 2;
+  std::string seen = compare_runs(b, setup.framer, {0}, {go_on});
+  std::string stop = stop_and_restart(b, setup.framer, profile, s + 1);
+  bool cancelled = seen.empty();
+  bool allowed = offset < 0 ? cancelled : offset > kUndecidedCycles ? !stop.empty() : cancelled || !stop.empty();
+  std::string what = cancelled ? "no stop" : !stop.empty() ? stop : "the line fits neither outcome (" + seen + ")";
+  std::printf("  lead %+ld: clear at cycle %ld, set completes %+ld cycles from the transfer of the last payload bit, "
+              "%s%s\n",
+              lead, clear, offset, what.c_str(), allowed ? "" : ", which the rule does not allow");
+  b.check(allowed, "set completing " + std::to_string(offset) + " cycles from the last payload transfer: " + what);
+  return allowed;
+}
+
+template <RuleSetup (*Make)(Bench&, czf::Profile&, czf::Profile&)>
+void cancel_case(Bench& b, const Options&) {
+  czf::Profile profile;
+  czf::Profile other;
+  RuleSetup setup = Make(b, profile, other);
+  std::printf("  %s, AW_LEN %d\n", describe(profile).c_str(), setup.framer.aw_len);
+  int bad = 0;
+  int trials = 0;
+  for (int s : setup.superframes) {
+    const long last_bit = reference_bit(profile, setup.framer, s) - 1;
+    if ((last_bit + 1) % kLine == 0) {
+      std::printf("  superframe %d not swept: its payload ends with a beat, so a stop and a new run give the same "
+                  "line and payload order as no stop\n",
+                  s);
+      continue;
+    }
+    std::printf("  superframe %d waits for its last %ld payload bits, the last one is bit %ld\n", s,
+                last_bit % kLine + 1, last_bit);
+    long lowest = kNever;
+    long highest = -kNever;
+    for (long lead = -kUndecidedCycles - 6; lead <= kUndecidedCycles + 6; ++lead) {
+      long offset = 0;
+      bad += cancel_trial(b, setup, s, lead, offset) ? 0 : 1;
+      ++trials;
+      lowest = std::min(lowest, offset);
+      highest = std::max(highest, offset);
+    }
+    std::printf("  sets completed from %+ld to %+ld cycles of the last payload transfer\n", lowest, highest);
+  }
+  std::printf("  %d of %d trials break the rule\n", bad, trials);
 }
 
 template <RuleSetup (*Make)(Bench&, czf::Profile&, czf::Profile&), Event kEvent, Feed kFeed>
@@ -607,6 +690,9 @@ const std::vector<TestCase>& tx_boundary_tests() {
        Build::kLayout},
       {"tx_boundary_rule_clear_flowing_short", rule_case<short_setup, Event::kClear, Feed::kFlowing>, true, 1000000,
        Build::kLayout},
+      {"tx_boundary_rule_cancel_long", cancel_case<long_setup>, true, 1000000, Build::kLayout},
+      {"tx_boundary_rule_cancel_short", cancel_case<short_setup>, true, 1000000, Build::kLayout},
+      {"tx_boundary_rule_cancel_z21", cancel_case<alignment_short_setup>, true, 1000000, Build::kLayout},
       {"tx_boundary_rule_select_long", rule_case<long_setup, Event::kSelect, Feed::kWaiting>, true, 1000000,
        Build::kLayout},
       {"tx_boundary_rule_select_short", rule_case<short_setup, Event::kSelect, Feed::kWaiting>, true, 1000000,
