@@ -581,8 +581,8 @@ RuleSetup alignment_short_setup(Bench& b, czf::Profile& profile, czf::Profile& o
 
 // A clear completes while superframe s waits for its last payload bits, then the set access starts
 // and the beat holding those bits is released lead cycles after it (before it when lead is
-// negative). A set that the rule lets through stops the side after superframe s and starts a new
-// run at the next beat.
+// negative). A set too late to cancel lets the side stop after superframe s and start a new run
+// at the next beat, because the enable is set again.
 bool cancel_trial(Bench& b, const RuleSetup& setup, int s, long lead, long& offset) {
   const czf::Profile& profile = *setup.profile;
   start_fresh(b, setup.framer, {setup.profile});
