@@ -856,6 +856,144 @@ void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, cons
   }
 }
 
+// Cycles after the transfer of a superframe's reference payload bit in which a clear of TX_ENABLE
+// may still act at the boundary before that superframe
+constexpr long kClearWindow = 4;
+
+// Clear of TX_ENABLE followed by a set, with the cycles at which the two writes completed
+struct TxCancel {
+  long clear_done = 0;
+  long set_done = 0;
+};
+
+// Write a register and return the cycle whose edge completed the access phase, in the numbering
+// of the stream records
+long write_done(Bench& b, uint16_t addr, uint32_t data) {
+  b.write(addr, data);
+  return b.cycle - 1;
+}
+
+long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
+
+// Clear TX_ENABLE and set it again 0 to 8 cycles later
+TxCancel cancel_stop(Bench& b, Pressure& pressure) {
+  TxCancel cancel;
+  cancel.clear_done = write_done(b, kRegCtrl, 0);
+  run_for(b, pressure, static_cast<long>(below(b.rng, 9)));
+  cancel.set_done = write_done(b, kRegCtrl, 1);
+  return cancel;
+}
+
+// Run until no line beat has left for a while, with the sinks ready
+void wait_line_quiet(Bench& b, long quiet, long limit) {
+  long end = b.cycle + limit;
+  size_t length = b.txc.line.size();
+  long since = b.cycle;
+  while (b.cycle - since < quiet) {
+    b.require(b.cycle < end, "transmit line never went quiet (" + b.describe() + ")");
+    b.tick();
+    if (b.txc.line.size() != length) {
+      length = b.txc.line.size();
+      since = b.cycle;
+    }
+  }
+}
+
+// Starve the side of payload, then hand it one payload beat at a time and cancel a stop while it
+// waits for the next, so some cancel lands in every piece of a superframe
+void cancel_walk(Bench& b, Pressure& pressure, long beats, std::vector<TxCancel>& cancels) {
+  release(b, pressure);
+  b.txp.limit = b.txp.offered;
+  wait_line_quiet(b, 40, 400000);
+  for (long beat = 0; beat < beats; ++beat) {
+    b.txp.limit = b.txp.offered + 1;
+    b.require(b.wait_for([&] { return !b.txp.valid && b.txp.offered == b.txp.limit; }, 400000),
+              "payload beat never taken during the cancel walk");
+    wait_line_quiet(b, 40, 400000);
+    cancels.push_back(cancel_stop(b, pressure));
+    b.run(static_cast<long>(below(b.rng, 30)));
+  }
+  b.txp.limit = -1;
+  pressure.on = true;
+}
+
+// A cancel may stop the side only at a boundary the side can have reached while the clear was in
+// force. The side reaches a boundary when the last payload bit of the superframe before it has been
+// transferred, so the set must complete in that cycle or later. A clear still acts there until
+// kClearWindow cycles after the transfer of the reference bit, which is the next superframe's first
+// payload bit, or the last payload bit before it when the next superframe's first line beat would
+// hold only alignment bits. Every other restart beyond the test's own fails, and a stop must restart
+// at bit 0 of a new line beat with the payload beat after the last one used. Returns the number of
+// cancels that stopped.
+int check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
+                     const TxLine& checked, const std::vector<long>& runs, const std::vector<TxCancel>& cancels) {
+  const std::vector<TxSuperframe>& found = checked.superframes;
+  const std::vector<long>& taken_at = b.txp.cycles;
+  const long never = -1;
+  auto transfer_of = [&](long bit) {
+    size_t beat = static_cast<size_t>(bit / kLine);
+    return beat < taken_at.size() ? taken_at[beat] : never;
+  };
+  auto listed = [](const std::vector<long>& items, long item) {
+    return std::find(items.begin(), items.end(), item) != items.end();
+  };
+
+  std::vector<bool> used(cancels.size(), false);
+  int excused = 0;
+  for (size_t i = 1; i < found.size(); ++i) {
+    if (!listed(checked.restarts, found[i].start) || listed(runs, found[i].start)) continue;
+
+    // Find where the side reached the boundary and until when a clear acted there
+    const TxSuperframe& before = found[i - 1];
+    const czf::Profile& profile = profiles[before.profile];
+    long last_bit = before.payload + 8L * profile.k() - framer.aw_len - 1;
+    long end = before.start + 8L * profile.n();
+    long reference_bit = last_bit + 1;
+    if (end % kLine != 0 && kLine - end % kLine <= framer.aw_len) reference_bit = last_bit;
+    long reached = transfer_of(last_bit);
+    long reference = transfer_of(reference_bit);
+    long acts_until = reference == never ? never : reference + kClearWindow;
+    std::string where = "stop after the superframe of profile " + std::to_string(before.profile) + " at line bit " +
+                        std::to_string(before.start) + " ending at line bit " + std::to_string(end) +
+                        ", new run at line bit " + std::to_string(found[i].start) + " (last payload bit " + std::to_string(last_bit) + " taken in cycle " +
+                        std::to_string(reached) + ", reference bit " + std::to_string(reference_bit) + " in cycle " +
+                        (reference == never ? std::string("never") : std::to_string(reference)) + ")";
+
+    // Match the first unused cancel whose clear and set span part of that window
+    int match = -1;
+    for (size_t c = 0; c < cancels.size() && match < 0; ++c)
+      if (!used[c] && reached != never && cancels[c].set_done >= reached &&
+          (acts_until == never || cancels[c].clear_done <= acts_until))
+        match = static_cast<int>(c);
+    if (match < 0) {
+      std::string nearest;
+      long distance = -1;
+      for (const TxCancel& cancel : cancels) {
+        long gap = std::labs(cancel.clear_done - reached);
+        if (distance < 0 || gap < distance) {
+          distance = gap;
+          nearest = ", nearest cancel cleared in cycle " + std::to_string(cancel.clear_done) + " and set in cycle " +
+                    std::to_string(cancel.set_done);
+        }
+      }
+      b.check(false, where + ": no cancel was in force while the side can have been at that boundary" + nearest);
+      continue;
+    }
+    used[match] = true;
+    ++excused;
+    std::printf("  cancel cleared in cycle %ld and set in cycle %ld stopped the side: %s\n", cancels[match].clear_done,
+                cancels[match].set_done, where.c_str());
+
+    // Check the restart itself
+    b.check(found[i].start == round_up(end),
+            where + ": the new run starts at line bit " + std::to_string(found[i].start) + ", not at the next beat");
+    b.check(found[i].payload == round_up(last_bit + 1),
+            where + ": the new run takes payload from bit " + std::to_string(found[i].payload) + ", not from bit " +
+                std::to_string(round_up(last_bit + 1)));
+  }
+  return excused;
+}
+
 // Transmit profile switches and enable toggles under backpressure and payload gaps
 
 void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
@@ -881,10 +1019,10 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   b.select(true, 0);
   int current = 0;
 
-  // Switch requests, run starts and the payload taken at each cancelled stop
+  // Switch requests, run starts and cancelled stops
   std::vector<TxRequest> requests;
   std::vector<long> runs = {0};
-  std::vector<long> cancel_payload;
+  std::vector<TxCancel> cancels;
   b.clear_records();
   b.write(kRegIrqStatus, kIrqAll);
   b.write(kRegCtrl, 1);
@@ -892,16 +1030,14 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   pressure.on = true;
   bool running = true;
   int stops = 0;
-  int cancels = 0;
   for (int step = 0; step < 12; ++step) {
     run_for(b, pressure, 300 + static_cast<long>(below(b.rng, 3000)));
-    uint64_t action = below(b.rng, 6);
+    uint64_t action = step == 0 ? 0 : below(b.rng, 6);
     if (running && action == 0) {
-      // Clear and set again at once, which must not stop the line
-      cancel_payload.push_back(static_cast<long>(b.txp.taken.size()));
-      b.write(kRegCtrl, 0);
-      b.write(kRegCtrl, 1);
-      ++cancels;
+      // Cancel a stop with payload flowing, then again at every payload beat of a superframe
+      cancels.push_back(cancel_stop(b, pressure));
+      long payload_beats = (8L * profiles[current].k() - framer.aw_len) / kLine + 2;
+      cancel_walk(b, pressure, payload_beats, cancels);
       continue;
     }
     if (running && action == 1) {
@@ -968,21 +1104,10 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
     b.check(std::find(checked.restarts.begin(), checked.restarts.end(), runs[r]) != checked.restarts.end(),
             "no new run at line bit " + std::to_string(runs[r]) + " after a restart");
 
-  // A clear and set close to a boundary may stop the side, so only a stop beyond those counts
-  int close = 0;
-  for (long taken : cancel_payload)
-    for (const TxSuperframe& sf : found)
-      if (sf.payload > taken - 2 * kLine && sf.payload < taken + 8 * kLine) {
-        ++close;
-        break;
-      }
-  long extra = static_cast<long>(checked.restarts.size()) - static_cast<long>(runs.size() - 1);
-  if (extra > 0) std::printf("  %ld restarts beyond the %d stops, %d cancels near a boundary\n", extra, stops, close);
-  b.check(extra >= 0 && extra <= close, std::to_string(checked.restarts.size()) + " runs found on the line after " +
-                                            std::to_string(stops) + " stops and " + std::to_string(close) +
-                                            " cancels near a boundary");
-  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %d cancelled stops, %d long holds\n",
-              found.size(), runs.size(), requests.size(), stops, cancels, pressure.holds);
+  int excused = check_tx_cancels(b, profiles, framer, checked, runs, cancels);
+  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %zu cancelled stops (%d of them stopped), "
+              "%d long holds\n",
+              found.size(), runs.size(), requests.size(), stops, cancels.size(), excused, pressure.holds);
 
   check_tx_switches(b, profiles, framer, found, requests);
 }
