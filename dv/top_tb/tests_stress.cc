@@ -856,9 +856,9 @@ void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, cons
   }
 }
 
-// Cycles after the transfer of a superframe's reference payload bit in which a clear of TX_ENABLE
-// may still act at the boundary before that superframe
-constexpr long kClearWindow = 4;
+// Cycles after a payload transfer in which a clear or a set may count either way at the boundary
+// that the transfer decides
+constexpr long kDecisionWindow = 0;
 
 // Clear of TX_ENABLE followed by a set, with the cycles at which the two writes completed
 struct TxCancel {
@@ -899,34 +899,59 @@ void wait_line_quiet(Bench& b, long quiet, long limit) {
   }
 }
 
-// Starve the side of payload, then hand it one payload beat at a time and cancel a stop while it
-// waits for the next, so some cancel lands in every piece of a superframe
+// Starve the side of payload, then hand it one payload beat at a time. Each beat is either handed
+// over and followed by a cancel while the side waits for the next, or handed over between the clear
+// and the set, so that some cancel lands in every piece of a superframe and some spans the transfer
+// of a superframe's last payload bit.
 void cancel_walk(Bench& b, Pressure& pressure, long beats, std::vector<TxCancel>& cancels) {
   release(b, pressure);
   b.txp.limit = b.txp.offered;
   wait_line_quiet(b, 40, 400000);
+  auto taken = [&] { return !b.txp.valid && b.txp.offered == b.txp.limit; };
   for (long beat = 0; beat < beats; ++beat) {
-    b.txp.limit = b.txp.offered + 1;
-    b.require(b.wait_for([&] { return !b.txp.valid && b.txp.offered == b.txp.limit; }, 400000),
-              "payload beat never taken during the cancel walk");
-    wait_line_quiet(b, 40, 400000);
-    cancels.push_back(cancel_stop(b, pressure));
+    if (below(b.rng, 2) == 0) {
+      b.txp.limit = b.txp.offered + 1;
+      b.require(b.wait_for(taken, 400000), "payload beat never taken during the cancel walk");
+      wait_line_quiet(b, 40, 400000);
+      cancels.push_back(cancel_stop(b, pressure));
+    } else {
+      // Hand the beat over inside the cancel, which a stopping side may hold back until the set
+      TxCancel cancel;
+      cancel.clear_done = write_done(b, kRegCtrl, 0);
+      b.txp.limit = b.txp.offered + 1;
+      b.wait_for(taken, 40);
+      b.run(static_cast<long>(below(b.rng, 9)));
+      cancel.set_done = write_done(b, kRegCtrl, 1);
+      cancels.push_back(cancel);
+      b.require(b.wait_for(taken, 400000), "payload beat never taken during the cancel walk");
+      wait_line_quiet(b, 40, 400000);
+    }
     b.run(static_cast<long>(below(b.rng, 30)));
   }
   b.txp.limit = -1;
   pressure.on = true;
 }
 
-// A cancel may stop the side only at a boundary the side can have reached while the clear was in
-// force. The side reaches a boundary when the last payload bit of the superframe before it has been
-// transferred, so the set must complete in that cycle or later. A clear still acts there until
-// kClearWindow cycles after the transfer of the reference bit, which is the next superframe's first
-// payload bit, or the last payload bit before it when the next superframe's first line beat would
-// hold only alignment bits. Every other restart beyond the test's own fails, and a stop must restart
-// at bit 0 of a new line beat with the payload beat after the last one used. Returns the number of
-// cancels that stopped.
-int check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
-                     const TxLine& checked, const std::vector<long>& runs, const std::vector<TxCancel>& cancels) {
+// Transmit superframe boundary as the payload transfers decide it
+struct TxBoundary {
+  long line_bit = 0;
+  long last_bit = 0;
+  long end = 0;
+  long last_taken = 0;
+  long first_taken = 0;
+  bool restart = false;
+  bool visible = false;
+};
+
+// A clear acts at a boundary when it completes no later than the transfer of the next
+// superframe's first payload bit, and a set cancels that stop when it completes no later than the
+// transfer of the last payload bit before the boundary. A cancel may stop the side only where both
+// allow it, and must stop where both hold outside the decision window and the clear came after the
+// boundary before. A stop restarts at bit 0 of the next line beat with the next payload beat. A
+// stop where the line and the payload both end on a beat boundary leaves no trace and is not
+// required.
+void check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
+                        const TxLine& checked, const std::vector<long>& runs, const std::vector<TxCancel>& cancels) {
   const std::vector<TxSuperframe>& found = checked.superframes;
   const std::vector<long>& taken_at = b.txp.cycles;
   const long never = -1;
@@ -938,60 +963,85 @@ int check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const 
     return std::find(items.begin(), items.end(), item) != items.end();
   };
 
+  // Find each boundary's two deciding transfers
+  std::vector<TxBoundary> boundaries;
+  for (size_t i = 1; i < found.size(); ++i) {
+    const czf::Profile& profile = profiles[found[i - 1].profile];
+    TxBoundary boundary;
+    boundary.line_bit = found[i].start;
+    boundary.last_bit = found[i - 1].payload + 8L * profile.k() - framer.aw_len - 1;
+    boundary.end = found[i - 1].start + 8L * profile.n();
+    boundary.last_taken = transfer_of(boundary.last_bit);
+    boundary.first_taken = transfer_of(boundary.last_bit + 1);
+    boundary.restart = listed(checked.restarts, found[i].start);
+    boundary.visible = boundary.end % kLine != 0 || (boundary.last_bit + 1) % kLine != 0;
+    boundaries.push_back(boundary);
+  }
+  auto describe_boundary = [&](const TxBoundary& boundary) {
+    return "the boundary at line bit " + std::to_string(boundary.end) + " (last payload bit " +
+           std::to_string(boundary.last_bit) + " taken in cycle " + std::to_string(boundary.last_taken) +
+           ", next one in cycle " +
+           (boundary.first_taken == never ? std::string("never") : std::to_string(boundary.first_taken)) + ")";
+  };
+  auto describe_cancel = [](const TxCancel& cancel) {
+    return "cancel cleared in cycle " + std::to_string(cancel.clear_done) + " and set in cycle " +
+           std::to_string(cancel.set_done);
+  };
+
+  // Check that every cancel set after a boundary it was clear for stopped there
+  int required = 0;
+  for (const TxCancel& cancel : cancels)
+    for (size_t i = 1; i < boundaries.size(); ++i) {
+      const TxBoundary& boundary = boundaries[i];
+      const TxBoundary& before = boundaries[i - 1];
+      if (!boundary.visible || before.restart || boundary.first_taken == never ||
+          found[i - 1].profile != found[i].profile || found[i].profile != found[i + 1].profile)
+        continue;
+      if (cancel.clear_done < boundary.first_taken && cancel.set_done > boundary.last_taken + kDecisionWindow &&
+          cancel.clear_done > before.first_taken + kDecisionWindow) {
+        ++required;
+        b.check(boundary.restart, describe_cancel(cancel) + " did not stop the side at " + describe_boundary(boundary));
+      }
+    }
+
+  // Match every restart beyond the test's own to the first unused cancel that may have caused it
   std::vector<bool> used(cancels.size(), false);
   int excused = 0;
-  for (size_t i = 1; i < found.size(); ++i) {
-    if (!listed(checked.restarts, found[i].start) || listed(runs, found[i].start)) continue;
-
-    // Find where the side reached the boundary and until when a clear acted there
-    const TxSuperframe& before = found[i - 1];
-    const czf::Profile& profile = profiles[before.profile];
-    long last_bit = before.payload + 8L * profile.k() - framer.aw_len - 1;
-    long end = before.start + 8L * profile.n();
-    long reference_bit = last_bit + 1;
-    if (end % kLine != 0 && kLine - end % kLine <= framer.aw_len) reference_bit = last_bit;
-    long reached = transfer_of(last_bit);
-    long reference = transfer_of(reference_bit);
-    long acts_until = reference == never ? never : reference + kClearWindow;
-    std::string where = "stop after the superframe of profile " + std::to_string(before.profile) + " at line bit " +
-                        std::to_string(before.start) + " ending at line bit " + std::to_string(end) +
-                        ", new run at line bit " + std::to_string(found[i].start) + " (last payload bit " + std::to_string(last_bit) + " taken in cycle " +
-                        std::to_string(reached) + ", reference bit " + std::to_string(reference_bit) + " in cycle " +
-                        (reference == never ? std::string("never") : std::to_string(reference)) + ")";
-
-    // Match the first unused cancel whose clear and set span part of that window
+  for (size_t i = 0; i < boundaries.size(); ++i) {
+    const TxBoundary& boundary = boundaries[i];
+    if (!boundary.restart || listed(runs, boundary.line_bit)) continue;
     int match = -1;
     for (size_t c = 0; c < cancels.size() && match < 0; ++c)
-      if (!used[c] && reached != never && cancels[c].set_done >= reached &&
-          (acts_until == never || cancels[c].clear_done <= acts_until))
+      if (!used[c] && cancels[c].set_done > boundary.last_taken &&
+          (boundary.first_taken == never || cancels[c].clear_done <= boundary.first_taken + kDecisionWindow))
         match = static_cast<int>(c);
+    std::string where = describe_boundary(boundary) + ", new run at line bit " + std::to_string(boundary.line_bit);
     if (match < 0) {
       std::string nearest;
       long distance = -1;
       for (const TxCancel& cancel : cancels) {
-        long gap = std::labs(cancel.clear_done - reached);
+        long gap = std::labs(cancel.clear_done - boundary.last_taken);
         if (distance < 0 || gap < distance) {
           distance = gap;
-          nearest = ", nearest cancel cleared in cycle " + std::to_string(cancel.clear_done) + " and set in cycle " +
-                    std::to_string(cancel.set_done);
+          nearest = ", nearest " + describe_cancel(cancel);
         }
       }
-      b.check(false, where + ": no cancel was in force while the side can have been at that boundary" + nearest);
+      b.check(false, "stop at " + where + ": no cancel was in force while the side can have been there" + nearest);
       continue;
     }
     used[match] = true;
     ++excused;
-    std::printf("  cancel cleared in cycle %ld and set in cycle %ld stopped the side: %s\n", cancels[match].clear_done,
-                cancels[match].set_done, where.c_str());
+    std::printf("  %s stopped the side at %s\n", describe_cancel(cancels[match]).c_str(), where.c_str());
 
     // Check the restart itself
-    b.check(found[i].start == round_up(end),
-            where + ": the new run starts at line bit " + std::to_string(found[i].start) + ", not at the next beat");
-    b.check(found[i].payload == round_up(last_bit + 1),
-            where + ": the new run takes payload from bit " + std::to_string(found[i].payload) + ", not from bit " +
-                std::to_string(round_up(last_bit + 1)));
+    b.check(boundary.line_bit == round_up(boundary.end), "stop at " + where + ": the new run is not at the next beat");
+    long resumed = found[i + 1].payload;
+    b.check(resumed == round_up(boundary.last_bit + 1),
+            "stop at " + where + ": the new run takes payload from bit " + std::to_string(resumed) + ", not from bit " +
+                std::to_string(round_up(boundary.last_bit + 1)));
   }
-  return excused;
+  std::printf("  %d cancels stopped the side where they may, %d of %zu had to stop where a stop shows on the line\n",
+              excused, required, cancels.size());
 }
 
 // Transmit profile switches and enable toggles under backpressure and payload gaps
@@ -1034,9 +1084,9 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
     run_for(b, pressure, 300 + static_cast<long>(below(b.rng, 3000)));
     uint64_t action = step == 0 ? 0 : below(b.rng, 6);
     if (running && action == 0) {
-      // Cancel a stop with payload flowing, then again at every payload beat of a superframe
+      // Cancel a stop with payload flowing, then again at every payload beat of six superframes
       cancels.push_back(cancel_stop(b, pressure));
-      long payload_beats = (8L * profiles[current].k() - framer.aw_len) / kLine + 2;
+      long payload_beats = 6 * ((8L * profiles[current].k() - framer.aw_len) / kLine + 1);
       cancel_walk(b, pressure, payload_beats, cancels);
       continue;
     }
@@ -1104,10 +1154,9 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
     b.check(std::find(checked.restarts.begin(), checked.restarts.end(), runs[r]) != checked.restarts.end(),
             "no new run at line bit " + std::to_string(runs[r]) + " after a restart");
 
-  int excused = check_tx_cancels(b, profiles, framer, checked, runs, cancels);
-  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %zu cancelled stops (%d of them stopped), "
-              "%d long holds\n",
-              found.size(), runs.size(), requests.size(), stops, cancels.size(), excused, pressure.holds);
+  check_tx_cancels(b, profiles, framer, checked, runs, cancels);
+  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %zu cancelled stops, %d long holds\n",
+              found.size(), runs.size(), requests.size(), stops, cancels.size(), pressure.holds);
 
   check_tx_switches(b, profiles, framer, found, requests);
 }
