@@ -934,6 +934,7 @@ void cancel_walk(Bench& b, Pressure& pressure, long beats, std::vector<TxCancel>
 
 // Transmit superframe boundary as the payload transfers decide it
 struct TxBoundary {
+  int profile = 0;
   long line_bit = 0;
   long last_bit = 0;
   long end = 0;
@@ -968,6 +969,7 @@ void check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const
   for (size_t i = 1; i < found.size(); ++i) {
     const czf::Profile& profile = profiles[found[i - 1].profile];
     TxBoundary boundary;
+    boundary.profile = found[i - 1].profile;
     boundary.line_bit = found[i].start;
     boundary.last_bit = found[i - 1].payload + 8L * profile.k() - framer.aw_len - 1;
     boundary.end = found[i - 1].start + 8L * profile.n();
@@ -978,7 +980,8 @@ void check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const
     boundaries.push_back(boundary);
   }
   auto describe_boundary = [&](const TxBoundary& boundary) {
-    return "the boundary at line bit " + std::to_string(boundary.end) + " (last payload bit " +
+    return "the boundary at line bit " + std::to_string(boundary.end) + " (profile " +
+           std::to_string(boundary.profile) + ", last payload bit " +
            std::to_string(boundary.last_bit) + " taken in cycle " + std::to_string(boundary.last_taken) +
            ", next one in cycle " +
            (boundary.first_taken == never ? std::string("never") : std::to_string(boundary.first_taken)) + ")";
