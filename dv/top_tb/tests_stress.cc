@@ -856,6 +856,197 @@ void check_tx_switches(Bench& b, const std::vector<czf::Profile>& profiles, cons
   }
 }
 
+// Cycles after a payload transfer in which a clear or a set may count either way at the boundary
+// that the transfer decides
+constexpr long kDecisionWindow = 0;
+
+// Clear of TX_ENABLE followed by a set, with the cycles at which the two writes completed
+struct TxCancel {
+  long clear_done = 0;
+  long set_done = 0;
+};
+
+// Write a register and return the cycle whose edge completed the access phase, in the numbering
+// of the stream records
+long write_done(Bench& b, uint16_t addr, uint32_t data) {
+  b.write(addr, data);
+  return b.cycle - 1;
+}
+
+long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
+
+// Clear TX_ENABLE and set it again 0 to 8 cycles later
+TxCancel cancel_stop(Bench& b, Pressure& pressure) {
+  TxCancel cancel;
+  cancel.clear_done = write_done(b, kRegCtrl, 0);
+  run_for(b, pressure, static_cast<long>(below(b.rng, 9)));
+  cancel.set_done = write_done(b, kRegCtrl, 1);
+  return cancel;
+}
+
+// Run until no line beat has left for a while, with the sinks ready
+void wait_line_quiet(Bench& b, long quiet, long limit) {
+  long end = b.cycle + limit;
+  size_t length = b.txc.line.size();
+  long since = b.cycle;
+  while (b.cycle - since < quiet) {
+    b.require(b.cycle < end, "transmit line never went quiet (" + b.describe() + ")");
+    b.tick();
+    if (b.txc.line.size() != length) {
+      length = b.txc.line.size();
+      since = b.cycle;
+    }
+  }
+}
+
+// Starve the side of payload, then hand it one payload beat at a time. Each beat is either handed
+// over and followed by a cancel while the side waits for the next, or handed over between the clear
+// and the set, so that some cancel lands in every piece of a superframe and some spans the transfer
+// of a superframe's last payload bit.
+void cancel_walk(Bench& b, Pressure& pressure, long beats, std::vector<TxCancel>& cancels) {
+  release(b, pressure);
+  b.txp.limit = b.txp.offered;
+  wait_line_quiet(b, 40, 400000);
+  auto taken = [&] { return !b.txp.valid && b.txp.offered == b.txp.limit; };
+  for (long beat = 0; beat < beats; ++beat) {
+    if (below(b.rng, 2) == 0) {
+      b.txp.limit = b.txp.offered + 1;
+      b.require(b.wait_for(taken, 400000), "payload beat never taken during the cancel walk");
+      wait_line_quiet(b, 40, 400000);
+      cancels.push_back(cancel_stop(b, pressure));
+    } else {
+      // Hand the beat over inside the cancel, which a stopping side may hold back until the set
+      TxCancel cancel;
+      cancel.clear_done = write_done(b, kRegCtrl, 0);
+      b.txp.limit = b.txp.offered + 1;
+      b.wait_for(taken, 40);
+      b.run(static_cast<long>(below(b.rng, 9)));
+      cancel.set_done = write_done(b, kRegCtrl, 1);
+      cancels.push_back(cancel);
+      b.require(b.wait_for(taken, 400000), "payload beat never taken during the cancel walk");
+      wait_line_quiet(b, 40, 400000);
+    }
+    b.run(static_cast<long>(below(b.rng, 30)));
+  }
+  b.txp.limit = -1;
+  pressure.on = true;
+}
+
+// Transmit superframe boundary as the payload transfers decide it
+struct TxBoundary {
+  int profile = 0;
+  long line_bit = 0;
+  long last_bit = 0;
+  long end = 0;
+  long last_taken = 0;
+  long first_taken = 0;
+  bool restart = false;
+  bool visible = false;
+};
+
+// A clear acts at a boundary when it completes no later than the transfer of the next
+// superframe's first payload bit, and a set cancels that stop when it completes no later than the
+// transfer of the last payload bit before the boundary. A cancel may stop the side only where both
+// allow it, and must stop where both hold outside the decision window and the clear came after the
+// boundary before. A stop restarts at bit 0 of the next line beat with the next payload beat. A
+// stop where the line and the payload both end on a beat boundary leaves no trace and is not
+// required.
+void check_tx_cancels(Bench& b, const std::vector<czf::Profile>& profiles, const czf::FramerSettings& framer,
+                        const TxLine& checked, const std::vector<long>& runs, const std::vector<TxCancel>& cancels) {
+  const std::vector<TxSuperframe>& found = checked.superframes;
+  const std::vector<long>& taken_at = b.txp.cycles;
+  const long never = -1;
+  auto transfer_of = [&](long bit) {
+    size_t beat = static_cast<size_t>(bit / kLine);
+    return beat < taken_at.size() ? taken_at[beat] : never;
+  };
+  auto listed = [](const std::vector<long>& items, long item) {
+    return std::find(items.begin(), items.end(), item) != items.end();
+  };
+
+  // Find each boundary's two deciding transfers
+  std::vector<TxBoundary> boundaries;
+  for (size_t i = 1; i < found.size(); ++i) {
+    const czf::Profile& profile = profiles[found[i - 1].profile];
+    TxBoundary boundary;
+    boundary.profile = found[i - 1].profile;
+    boundary.line_bit = found[i].start;
+    boundary.last_bit = found[i - 1].payload + 8L * profile.k() - framer.aw_len - 1;
+    boundary.end = found[i - 1].start + 8L * profile.n();
+    boundary.last_taken = transfer_of(boundary.last_bit);
+    boundary.first_taken = transfer_of(boundary.last_bit + 1);
+    boundary.restart = listed(checked.restarts, found[i].start);
+    boundary.visible = boundary.end % kLine != 0 || (boundary.last_bit + 1) % kLine != 0;
+    boundaries.push_back(boundary);
+  }
+  auto describe_boundary = [&](const TxBoundary& boundary) {
+    return "the boundary at line bit " + std::to_string(boundary.end) + " (profile " +
+           std::to_string(boundary.profile) + ", last payload bit " +
+           std::to_string(boundary.last_bit) + " taken in cycle " + std::to_string(boundary.last_taken) +
+           ", next one in cycle " +
+           (boundary.first_taken == never ? std::string("never") : std::to_string(boundary.first_taken)) + ")";
+  };
+  auto describe_cancel = [](const TxCancel& cancel) {
+    return "cancel cleared in cycle " + std::to_string(cancel.clear_done) + " and set in cycle " +
+           std::to_string(cancel.set_done);
+  };
+
+  // Check that every cancel set after a boundary it was clear for stopped there
+  int required = 0;
+  for (const TxCancel& cancel : cancels)
+    for (size_t i = 1; i < boundaries.size(); ++i) {
+      const TxBoundary& boundary = boundaries[i];
+      const TxBoundary& before = boundaries[i - 1];
+      if (!boundary.visible || before.restart || boundary.first_taken == never ||
+          found[i - 1].profile != found[i].profile || found[i].profile != found[i + 1].profile)
+        continue;
+      if (cancel.clear_done < boundary.first_taken && cancel.set_done > boundary.last_taken + kDecisionWindow &&
+          cancel.clear_done > before.first_taken + kDecisionWindow) {
+        ++required;
+        b.check(boundary.restart, describe_cancel(cancel) + " did not stop the side at " + describe_boundary(boundary));
+      }
+    }
+
+  // Match every restart beyond the test's own to the first unused cancel that may have caused it
+  std::vector<bool> used(cancels.size(), false);
+  int excused = 0;
+  for (size_t i = 0; i < boundaries.size(); ++i) {
+    const TxBoundary& boundary = boundaries[i];
+    if (!boundary.restart || listed(runs, boundary.line_bit)) continue;
+    int match = -1;
+    for (size_t c = 0; c < cancels.size() && match < 0; ++c)
+      if (!used[c] && cancels[c].set_done > boundary.last_taken &&
+          (boundary.first_taken == never || cancels[c].clear_done <= boundary.first_taken + kDecisionWindow))
+        match = static_cast<int>(c);
+    std::string where = describe_boundary(boundary) + ", new run at line bit " + std::to_string(boundary.line_bit);
+    if (match < 0) {
+      std::string nearest;
+      long distance = -1;
+      for (const TxCancel& cancel : cancels) {
+        long gap = std::labs(cancel.clear_done - boundary.last_taken);
+        if (distance < 0 || gap < distance) {
+          distance = gap;
+          nearest = ", nearest " + describe_cancel(cancel);
+        }
+      }
+      b.check(false, "stop at " + where + ": no cancel was in force while the side can have been there" + nearest);
+      continue;
+    }
+    used[match] = true;
+    ++excused;
+    std::printf("  %s stopped the side at %s\n", describe_cancel(cancels[match]).c_str(), where.c_str());
+
+    // Check the restart itself
+    b.check(boundary.line_bit == round_up(boundary.end), "stop at " + where + ": the new run is not at the next beat");
+    long resumed = found[i + 1].payload;
+    b.check(resumed == round_up(boundary.last_bit + 1),
+            "stop at " + where + ": the new run takes payload from bit " + std::to_string(resumed) + ", not from bit " +
+                std::to_string(round_up(boundary.last_bit + 1)));
+  }
+  std::printf("  %d cancels stopped the side where they may, %d of %zu had to stop where a stop shows on the line\n",
+              excused, required, cancels.size());
+}
+
 // Transmit profile switches and enable toggles under backpressure and payload gaps
 
 void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
@@ -881,10 +1072,10 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   b.select(true, 0);
   int current = 0;
 
-  // Switch requests, run starts and the payload taken at each cancelled stop
+  // Switch requests, run starts and cancelled stops
   std::vector<TxRequest> requests;
   std::vector<long> runs = {0};
-  std::vector<long> cancel_payload;
+  std::vector<TxCancel> cancels;
   b.clear_records();
   b.write(kRegIrqStatus, kIrqAll);
   b.write(kRegCtrl, 1);
@@ -892,16 +1083,14 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
   pressure.on = true;
   bool running = true;
   int stops = 0;
-  int cancels = 0;
   for (int step = 0; step < 12; ++step) {
     run_for(b, pressure, 300 + static_cast<long>(below(b.rng, 3000)));
-    uint64_t action = below(b.rng, 6);
+    uint64_t action = step == 0 ? 0 : below(b.rng, 6);
     if (running && action == 0) {
-      // Clear and set again at once, which must not stop the line
-      cancel_payload.push_back(static_cast<long>(b.txp.taken.size()));
-      b.write(kRegCtrl, 0);
-      b.write(kRegCtrl, 1);
-      ++cancels;
+      // Cancel a stop with payload flowing, then again at every payload beat of six superframes
+      cancels.push_back(cancel_stop(b, pressure));
+      long payload_beats = 6 * ((8L * profiles[current].k() - framer.aw_len) / kLine + 1);
+      cancel_walk(b, pressure, payload_beats, cancels);
       continue;
     }
     if (running && action == 1) {
@@ -968,21 +1157,9 @@ void tx_switches(Bench& b, int min_k, long min_n, long max_n) {
     b.check(std::find(checked.restarts.begin(), checked.restarts.end(), runs[r]) != checked.restarts.end(),
             "no new run at line bit " + std::to_string(runs[r]) + " after a restart");
 
-  // A clear and set close to a boundary may stop the side, so only a stop beyond those counts
-  int close = 0;
-  for (long taken : cancel_payload)
-    for (const TxSuperframe& sf : found)
-      if (sf.payload > taken - 2 * kLine && sf.payload < taken + 8 * kLine) {
-        ++close;
-        break;
-      }
-  long extra = static_cast<long>(checked.restarts.size()) - static_cast<long>(runs.size() - 1);
-  if (extra > 0) std::printf("  %ld restarts beyond the %d stops, %d cancels near a boundary\n", extra, stops, close);
-  b.check(extra >= 0 && extra <= close, std::to_string(checked.restarts.size()) + " runs found on the line after " +
-                                            std::to_string(stops) + " stops and " + std::to_string(close) +
-                                            " cancels near a boundary");
-  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %d cancelled stops, %d long holds\n",
-              found.size(), runs.size(), requests.size(), stops, cancels, pressure.holds);
+  check_tx_cancels(b, profiles, framer, checked, runs, cancels);
+  std::printf("  %zu superframes in %zu runs, %zu switches, %d stops, %zu cancelled stops, %d long holds\n",
+              found.size(), runs.size(), requests.size(), stops, cancels.size(), pressure.holds);
 
   check_tx_switches(b, profiles, framer, found, requests);
 }
