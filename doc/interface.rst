@@ -489,10 +489,11 @@ profile that is not in use is accepted and validates it again.
 
 A receive switch waits for the end of the superframe being delivered (the last
 one whose alignment word was checked before the select, see Receive framer),
-holds the framer there with ``s_axis_llr_tready`` low, waits until every
-codeword already delivered has left the framer and the dispatcher and every core
-is idle with an empty input buffer, loads the new profile into every core and
-resumes. When the framer is not in lock there is no boundary to wait for, and
+holds the framer there, waits until every codeword already delivered has left
+the framer and the dispatcher and every core is idle with an empty input
+buffer, loads the new profile into every core and resumes. A framer held in
+lock takes up to six more beats, which wait in its pipeline and are framed
+with the new profile, and then holds ``s_axis_llr_tready`` low. When the framer is not in lock there is no boundary to wait for, and
 it is held in hunt (input accepted and discarded) until the cores drain.
 Hunting then starts again from position 0 at the next beat, as after an enable.
 Codewords decoded before the switch are released with their own profile's
