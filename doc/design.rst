@@ -79,8 +79,9 @@ broadcasts, and drops ``rx_hold``. The framer drops ``rx_held`` one cycle later
 and resumes.
 
 Transmit switch: the profile unit raises ``tx_hold``. The transmit unit stops at
-the next superframe boundary once the encoder has finished that superframe
-(at once when stopped) and raises ``tx_held``. The gearbox keeps any partial
+the superframe boundary that the hold reaches at the payload input (Transmit
+path in the interface specification), once the encoder has finished the
+superframe before it (at once when stopped), and raises ``tx_held``. The gearbox keeps any partial
 line beat so that the line stays contiguous. The profile unit broadcasts, the
 encoder rebuilds its column-major table from the broadcast, and ``tx_hold``
 falls.

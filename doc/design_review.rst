@@ -147,7 +147,7 @@ Second review
      - Clearing the receive enable in mid-codeword left a half-filled input
        buffer, and the in-order output waited forever for its tag.
      - high
-     - A disable takes effect at the next superframe boundary on both sides.
+     - A disable takes effect at a superframe boundary on both sides.
        Each side has an idle status bit, and framer settings are refused until
        both sides are idle.
      - ``make test-top``: enables cleared and set again in mid-traffic.
