@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <cstdio>
 #include <fstream>
+#include <numeric>
 #include <sstream>
 
 #include "Vtop.h"
@@ -31,10 +32,10 @@ czf::FramerSettings stop_framer(czf::Rng& rng, int k) {
   return framer;
 }
 
-// Cycles a stop may take after the clear. The side must finish at most the rest of one
-// superframe, which needs up to pay_beats payload beats and line_beats line beats. The
-// bound is twice the mean time the source and the line take for those, one after the
-// other, plus 200 cycles for the pipeline and the STATUS reads.
+// Cycles a stop may take after the clear, for the payload beats and line beats the side still has
+// to handle before the boundary that the clear acts at. The bound is twice the mean time the source
+// and the line take for those, one after the other, plus 200 cycles for the pipeline and the
+// STATUS reads.
 long stop_bound(long pay_beats, long line_beats, bool stalled) {
   double source = static_cast<double>(pay_beats) / (1.0 - kSourceGap);
   double line = static_cast<double>(line_beats) / (stalled ? 1.0 - kLineStall : 1.0);
@@ -51,7 +52,7 @@ long wait_tx_idle(Bench& b, long bound) {
   return b.cycle - start;
 }
 
-// Same wait without failing, for a stop that may need payload the dry source holds back
+// Same wait without failing, for checks on a dry source
 bool idle_within(Bench& b, long limit) {
   long end = b.cycle + limit;
   while (b.cycle < end)
@@ -62,6 +63,13 @@ bool idle_within(Bench& b, long limit) {
 long marks_from(const Bench& b, long line_bit) {
   return static_cast<long>(std::count_if(b.txc.marks.begin(), b.txc.marks.end(),
                                          [&](long mark) { return mark >= line_bit; }));
+}
+
+// Write a register and return the cycle in which the access phase completed, in the numbering of
+// the stream records
+long write_done(Bench& b, uint16_t addr, uint32_t data) {
+  b.write(addr, data);
+  return b.cycle - 1;
 }
 
 // Stop and restart the transmit side at chosen points while the source is slow
@@ -80,6 +88,9 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
   const long pay_beats = (payload_bits + kLine - 1) / kLine + 1;
   const long line_beats = (sf_bits + kLine - 1) / kLine + 1;
 
+  // Superframes from the start of a run to the first payload end on a beat boundary
+  const long aligned_step = kLine / std::gcd(payload_bits, static_cast<long>(kLine));
+
   b.clear_records();
   const long offered_base = b.txp.offered;
   b.txp.gap = kSourceGap;
@@ -88,38 +99,27 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
   long payload_at = 0;
   double worst = 0;
   int at_once = 0;
-  int required = 0;
+  int waited = 0;
   for (int stop = 0; stop < stops; ++stop) {
     const bool stalled = stop % 2 == 1;
     const StopPoint point = static_cast<StopPoint>((stop / 2) % kStopPoints);
+    const std::string label = "stop " + std::to_string(stop + 1);
     b.txc.stall = stalled ? kLineStall : 0.0;
     const long begin = static_cast<long>(b.txc.line.size());
     starts.push_back(begin);
 
-    // Give a dry source exactly the payload of whole superframes, counted before the enable
+    // Give a dry source exactly the payload of whole superframes, counted before the enable. Every
+    // other dry stop runs on to a superframe whose payload ends on a beat boundary, because only
+    // there can every payload bit of a superframe be taken while none of the next one is.
     long whole = static_cast<long>(below(rng, 3));
     long dry_beats = 0;
-    bool strict = false;
     if (point == kDrySource) {
-      while (round_up(payload_at + (whole + 1) * payload_bits) < (b.txp.offered - offered_base) * kLine) ++whole;
-      long sf_end = payload_at + (whole + 1) * payload_bits;
-      dry_beats = (sf_end + kLine - 1) / kLine;
+      const bool aligned = (stop / (2 * kStopPoints) + stop % 2) % 2 == 0;
+      const long step = aligned ? aligned_step : 1;
+      whole = (whole + step) / step * step - 1;
+      while (round_up(payload_at + (whole + 1) * payload_bits) < (b.txp.offered - offered_base) * kLine) whole += step;
+      dry_beats = (payload_at + (whole + 1) * payload_bits + kLine - 1) / kLine;
       b.txp.limit = offered_base + dry_beats;
-
-      // The next superframe can form no line bits when the payload left over in the last beat
-      // falls short of what its first line beat holds, unless that beat holds only alignment bits.
-      // The stop must then come at once.
-      long next_offset = (begin + (whole + 1) * sf_bits) % kLine;
-      long first_beat_bits = kLine - next_offset;
-      long first_beat_payload = 0;
-      for (long bit = 0; bit < first_beat_bits; ++bit) {
-        long in_codeword = bit % profile.n();
-        bool alignment = bit < framer.aw_len;
-        if (in_codeword < profile.k() && !alignment) ++first_beat_payload;
-      }
-      long left_over = dry_beats * kLine - sf_end;
-      strict = next_offset + framer.aw_len < kLine && left_over < first_beat_payload;
-      required += strict ? 1 : 0;
     }
     b.write(kRegCtrl, 1);
     b.run(8);
@@ -149,32 +149,68 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
       where = std::to_string(delay) + " cycles after the payload of superframe " + std::to_string(whole) + " ran out";
     }
 
-    // Clear the enable and wait for TX_IDLE within the bound
-    b.write(kRegCtrl, 0);
-    long bound = stop_bound(pay_beats, line_beats, stalled);
-    long start = b.cycle;
-    if (point == kDrySource) {
-      // Let the payload in again when the stop waits for it
-      long line_bound = stop_bound(0, line_beats, stalled);
-      if (idle_within(b, line_bound)) {
-        ++at_once;
-        bound = line_bound;
-      } else {
-        b.check(!strict, "stop " + std::to_string(stop + 1) + " waited for payload of a superframe that had no line bits");
-        b.txp.limit = -1;
-        wait_tx_idle(b, bound);
-        bound += line_bound;
-      }
-    } else {
+    // Clear the enable
+    const long clear_done = write_done(b, kRegCtrl, 0);
+    const long start = b.cycle;
+
+    // Find the boundary the clear acts at. A beat transferred in the clear's own cycle counts as
+    // transferred after the clear.
+    const long taken_before = static_cast<long>(
+        std::lower_bound(b.txp.cycles.begin(), b.txp.cycles.end(), clear_done) - b.txp.cycles.begin());
+    const long run_beats = taken_before - payload_at / kLine;
+    const long ahead = taken_before * kLine - payload_at;
+    const bool before_first = ahead <= 0;
+    const long expected = before_first ? 1 : (ahead + payload_bits - 1) / payload_bits;
+    const long payload_end = payload_at + expected * payload_bits;
+    const long line_end = begin + round_up(expected * sf_bits);
+    const long pay_left =
+        std::max(0L, (payload_end + kLine - 1) / kLine - static_cast<long>(b.txp.cycles.size()));
+    const long line_left = std::max(0L, line_end - static_cast<long>(b.txc.line.size())) / kLine;
+    long bound = stop_bound(pay_left, line_left, stalled);
+
+    // Wait for TX_IDLE within the bound
+    if (point != kDrySource) {
       wait_tx_idle(b, bound);
+    } else if (pay_left == 0) {
+      // Check that a clear with the payload at a superframe end stops the side at once
+      ++at_once;
+      bool idle = idle_within(b, bound);
+      b.check(idle, label + " waited for payload after every payload bit of superframe " +
+                        std::to_string(expected - 1) + " was taken and none of the next");
+      b.txp.limit = -1;
+      if (!idle) wait_tx_idle(b, stop_bound(payload_bits / kLine + 1, line_left, stalled));
+    } else {
+      // Check that the side waits for the payload of the superframe it has begun, then let it in
+      ++waited;
+      long dry_wait = stop_bound(0, line_left, stalled);
+      b.check(!idle_within(b, dry_wait), label + " stopped on a dry source before superframe " +
+                                              std::to_string(expected - 1) + ", whose first payload bit was taken " +
+                                              "before the clear");
+      b.txp.limit = -1;
+      wait_tx_idle(b, bound);
+      bound += dry_wait;
     }
     long took = b.cycle - start;
     b.txp.limit = -1;
     worst = std::max(worst, static_cast<double>(took) / static_cast<double>(bound));
     long count = marks_from(b, begin);
-    std::printf("  stop %d, %s, line %s: idle after %ld cycles (bound %ld), %ld superframes in the run\n", stop + 1,
-                (std::string(kPointNames[point]) + ", " + where).c_str(), stalled ? "stalled" : "ready", took, bound,
-                count);
+    std::printf("  %s, %s, line %s: clear in cycle %ld after %ld payload beats, idle after %ld cycles (bound %ld), "
+                "%ld superframes in the run (%ld by the boundary rule)\n",
+                label.c_str(), (std::string(kPointNames[point]) + ", " + where).c_str(), stalled ? "stalled" : "ready",
+                clear_done, run_beats, took, bound, count, expected);
+
+    // Check that the run ends at the boundary the rule gives. A clear before the first payload beat
+    // of a run may also stop the side before its first superframe, because the rule does not say
+    // whether the start of a run counts as a boundary.
+    if (before_first && count == 0) {
+      std::printf("  %s: stopped with no superframe, the clear came before the first payload beat of the run\n",
+                  label.c_str());
+    } else {
+      b.check(count == expected, label + ": " + std::to_string(count) + " superframes in the run, the boundary " +
+                                     "rule gives " + std::to_string(expected) + " (clear in cycle " +
+                                     std::to_string(clear_done) + ", " + std::to_string(run_beats) +
+                                     " payload beats of the run taken before it)");
+    }
 
     // Check that nothing leaves on the line while the side is stopped
     long line_bits = static_cast<long>(b.txc.line.size());
@@ -185,10 +221,13 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
   b.txp.on = false;
   b.run(100);
 
+  // Check that some dry stop found the payload at a superframe end
+  b.check(at_once > 0, "no dry-source stop came with every payload bit of a superframe taken and none of the next");
+
   size_t superframes = check_stopped_runs(b, {&profile}, framer, starts, "stops").size();
-  std::printf("  %zu superframes in %zu runs match the model, %d stops at once on a dry source (%d required), worst stop "
-              "%.0f%% of its bound\n",
-              superframes, starts.size(), at_once, required, 100.0 * worst);
+  std::printf("  %zu superframes in %zu runs match the model, %d dry-source stops at once and %d after the next "
+              "superframe's payload, worst stop %.0f%% of its bound\n",
+              superframes, starts.size(), at_once, waited, 100.0 * worst);
 }
 
 void tx_stops_short(Bench& b, const Options&) {
@@ -196,8 +235,8 @@ void tx_stops_short(Bench& b, const Options&) {
   tx_stops(b, profile, 24);
 }
 
-// AW_LEN 80 leaves less payload after two whole superframes than the first line beat of the
-// third needs, so some of the stops on a dry source must come at once
+// AW_LEN 80 gives 1144 payload bits a superframe, so a superframe's payload ends on a beat boundary
+// only every 32 superframes and most dry-source stops leave a few payload bits of the next one
 void tx_stops_n306(Bench& b, const Options&) {
   tx_stops(b, read_profile_file(b, "dv/tests/cases/profile_z17_n306.txt"), 24, 80);
 }
