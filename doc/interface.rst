@@ -208,7 +208,9 @@ itself, a clear still acts at the boundary and a select acts at the boundary
 after. This holds whatever ``m_axis_txc_tready`` does. While every payload bit
 of a superframe has been transferred and the first one of the next has not, a
 clear or a select therefore acts at once, and the side does not wait for more
-payload.
+payload. A payload beat that also holds the first bits of the next superframe
+commits the side to that superframe, so a clear after its transfer waits for the
+rest of that superframe's payload.
 
 Setting ``TX_ENABLE`` again cancels a clear when the set completes no later
 than the cycle in which ``s_axis_txp`` transfers the beat that holds the last
