@@ -59,7 +59,7 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, the core testbench at full size and in the reduced configuration of its layout (`make test-core-reduced`, two lanes, Z_MAX 16), the transmit, framer (with the hunt group of its layout, `make test-hunt-group`, and again in the layout configuration, `make test-framer-layout`), output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*`, probes of resets, switches and validation, 18 control-plane cases `ctrl_*` on registers, validation, selects, interrupts and statistics, and datapath boundary cases `data_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make test` | Default code check, model self-checks, the core testbench at full size and in the reduced configuration of its layout (`make test-core-reduced`, two lanes, Z_MAX 16), the transmit, framer (with the hunt group of its layout, `make test-hunt-group`, and again in the layout configuration, `make test-framer-layout`), output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*`, 23 transmit boundary cases `tx_boundary_*` on stops, switches and cancelled stops against the boundary rule, receive hold cases `rx_hold_*` (also in the full-size build), probes of resets, switches and validation, 18 control-plane cases `ctrl_*` on registers, validation, selects, interrupts and statistics, and datapath boundary cases `data_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
 | `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
 | `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard and Q buffer occupancy, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
 | `make formal-chain` | Codeword flow from the dispatcher input with the LLRs of one codeword marked, bounded at depth 18, runs starting at a beat boundary (outside CI, about 11 minutes) |
@@ -148,7 +148,7 @@ give the slack of each of its register groups.
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
 | `full/czf_tx_framer` | 45,601 | +42.4 | current |
 | `full/czf_tx_gearbox` | 145,938 | +476.1 | current |
-| `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 64,418 | +760.3 | current |
+| `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,406 | +794.6 | current |
 | `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | current |
 | `full/czf_dispatch_funnel` (one lane funnel) | 37,323 | +494.6 | current |
 | `full/czf_output` | 93,068 | +661.1 | current |
@@ -156,7 +156,7 @@ give the slack of each of its register groups.
 | `full/czf_profile_macro` (tables behind the macro stand-in) | 16,223 | +439.6 | current |
 | `layout/czf_core_macro` (arrays as macros) | 539,960 | +99.5 | current |
 | `layout/czf_encoder` (whole encoder, layout size) | 441,998 | +446.8 | current |
-| `layout/czf_rx_framer_shell` | 65,319 | +730.8 | current |
+| `layout/czf_rx_framer_shell` | 66,455 | +811.5 | current |
 | `layout/czf_dispatch` | 245,748 | +264.0 | current |
 | `layout/czf_output` | 40,982 | +686.5 | current |
 | `layout/czf_profile` | 172,072 | +374.4 | unchanged |
@@ -256,17 +256,19 @@ Each line is a failing test, a missed target or a part not yet built or run.
   The interface specification allows this, and no case of `make test-top`
   measures these profiles.
 - In the layout configuration the transmit line misses the line rate for long
-  profiles at Z = 17 to 30 and 33 to 56 (72% at Z = 17, nb = 20, case
-  `rate_tx_z17` run on the layout build, as the transmit document describes).
+  profiles at Z = 17 to 30 and 33 to 56. At Z = 17, mb = 4, nb = 20 the line
+  is busy 69.13% of the cycles at `AW_LEN` 32 and 128, measured over 4,000
+  cycles after warm-up with payload every cycle and the line always ready
+  (case `rate_tx_z17`, `make test-top-layout`, listed as an expected failure
+  there). The full-size build meets the line rate at that profile
+  (`rate_tx_z17_full`).
 - The default code models 30 cycles per iteration against the aim of 28, and a
   codeword takes 253 cycles of core time against the aim of 240.
 - The `CTRL` refusal of an enable for the alignment length cannot be reached
   from the registers, because the `FRAMER_CFG` write and the profile select
   refuse every route to it first. `make test-top` tests those routes, and an
   assertion in `czf_regs` states the rule.
-- Not tested: a hold in lock that ends in a loss of lock at the release (the
-  beats held behind the superframe boundary are then hunted and not marked
-  stale), the wrap of the 32- and 48-bit statistics counters and the carry
+- Not tested: the wrap of the 32- and 48-bit statistics counters and the carry
   from `_LO` to `_HI` (the counters cannot be preloaded), and the exact cycle
   of the superframe and lock-loss counters against a snapshot (no port shows
   those events). The transmit switch is checked against a bound of four
