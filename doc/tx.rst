@@ -476,9 +476,10 @@ Known limitations
 * In the layout build two runs of a long profile share a piece only when the
   second starts late enough in the beat, for the Z ranges given under
   Encoder. Such a profile misses line rate there. The top-level testbench
-  measured the line busy 72 % of the cycles at Z = 17, ``mb`` = 4,
-  ``nb`` = 20 in the layout build (``make test-top-layout``, case
-  ``rate_tx_z17``). None of the profiles of ``make test-tx`` missed line
+  measures the line busy 69.13 % of the cycles at Z = 17, ``mb`` = 4,
+  ``nb`` = 20 in the layout build, over 4,000 cycles after warm-up as
+  described under Throughput, at ``AW_LEN`` 32 and 128
+  (``make test-top-layout``, case ``rate_tx_z17``). None of the profiles of ``make test-tx`` missed line
   rate.
 * The short encoder meets 533 MHz at full size with a worst slack of 680 ps
   before placement, in 172,844 cells and 14,981 um2 (``make synth``, run

@@ -146,7 +146,7 @@ give the slack of each of its register groups.
 | `full/czf_encoder_lanes2` (two of eight lanes) | 437,885 | +562.9 | current |
 | `full/czf_encoder_weight2` (two column entries) | 553,014 | +422.3 | current |
 | `full/czf_tx_short_encoder` | 172,844 | +679.9 | unchanged |
-| `full/czf_tx_framer` | 45,601 | +42.4 | current |
+| `full/czf_tx_framer` | 46,981 | +111.3 | current |
 | `full/czf_tx_gearbox` | 145,938 | +476.1 | current |
 | `full/czf_rx_framer_shell` (receive framer without `czf_hunt`) | 65,406 | +794.6 | current |
 | `full/czf_dispatch_shell` (dispatcher without its lane funnels) | 60,330 | +188.2 | current |
