@@ -293,11 +293,11 @@ size and 7.5 ps at full size.
      - 476.1
      - Final
    * - ``full/czf_rx_framer_shell`` (without ``czf_hunt``)
-     - 64,418
+     - 65,406
      - 13,169
-     - 8,208
-     - 760.3
-     - 978.0
+     - 8,258
+     - 794.6
+     - 934.0
      - Final
    * - ``full/czf_dispatch_shell`` (without the lane funnels)
      - 60,330
@@ -356,11 +356,11 @@ size and 7.5 ps at full size.
      - 794.2
      - Older, before the changes to ``czf_rx_align`` and to ``rx_idle``
    * - ``layout/czf_rx_framer_shell`` (without ``czf_hunt``)
-     - 65,319
+     - 66,455
      - 13,159
-     - 8,240
-     - 730.8
-     - 937.2
+     - 8,297
+     - 811.5
+     - 1,025.2
      - Final
    * - ``layout/czf_dispatch``
      - 245,748
@@ -465,10 +465,10 @@ Cut parts
 ``czf_hunt`` depends only on ``LINE_W`` and ``AW_MAX``, which are the same in
 both configurations, so ``full/czf_hunt`` stands for both sizes. Its outputs
 come straight from flops. The latest arrival at its inputs in the framer shell
-is 714.7 ps at full size (``check_offset``) and 744.2 ps at the layout size
-(the stage enable ``advance``), up to 344.2 ps later than the 400 ps the hunt
-run assumes. Every path of ``full/czf_hunt`` from an input has at least
-476.4 ps of slack, so a path through the cut keeps about 132.2 ps or more.
+is up to 280.4 ps later than the 400 ps the hunt run assumes, on the stage
+enables of the correlators. Every path of ``full/czf_hunt`` from an input has
+at least 476.4 ps of slack, so a path through the cut keeps about 196.0 ps or
+more.
 This is an estimate, because the buffer trees of these inputs in the whole
 unit differ from the trees of the two runs.
 
@@ -790,7 +790,7 @@ above 1 kbit except the 8 x 64 arrays (512 bits each), so nearly all of the
 still far past the 40,000 cells that a layout unit may have. The core must be laid out as slices.
 
 The other units measured at the layout size are ``czf_rx_framer`` (379,374
-cells on older RTL, 65,319 without ``czf_hunt`` on the final RTL),
+cells on older RTL, 66,455 without ``czf_hunt`` on the final RTL),
 ``czf_dispatch`` (245,748 cells), ``czf_profile`` (172,072 cells, with its
 four profile tables of 512 x 15 bits in 30,720 flops),
 ``czf_output`` (40,982 cells) and ``czf_regs`` (9,226 cells). Only
