@@ -1399,7 +1399,7 @@ same 50,145 cells. Its size comes from the 256-bit beat. The payload window,
 the funnels and the sequencer are written in ``czf_tx_framer`` itself, and
 apart from the widths of the header fields only ``Z_MAX`` and ``LANES`` reach
 it, in the limit on joined runs. The framer of the layout configuration is
-therefore about as large as the full-size one (45,601 cells in ``make synth``,
+therefore about as large as the full-size one (46,981 cells in ``make synth``,
 run ``full/czf_tx_framer``), and the short plan is the only part of it that is
 a module of its own.
 

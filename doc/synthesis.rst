@@ -279,11 +279,11 @@ size and 7.5 ps at full size.
      - not recorded
      - Unchanged
    * - ``full/czf_tx_framer``
-     - 45,601
-     - 2,491
-     - 4,200
-     - 42.4
-     - 331.1
+     - 46,981
+     - 2,537
+     - 4,326
+     - 111.3
+     - 316.4
      - Final
    * - ``full/czf_tx_gearbox``
      - 145,938
@@ -709,10 +709,10 @@ positions against the base. ``make test-tx`` passes in both builds (25 and
 39 cases, every line-rate case at 100 %), and ``make test-top-layout`` (9
 cases) and ``make test-top`` (36 cases) pass.
 
-After the framer was changed to keep taking payload while the piece that
-stops the side waits for it, the worst path runs from the ``ctrl`` input port
-(the enable) to a framer register with 42.4 ps of slack, and the worst path
-between flops has 331.1 ps. The gearbox, with the refill rule for a released
+With the boundary decided at the payload input, the worst path runs from the
+``ctrl`` input port (the enable) through the start of the sequencer into the
+registered plan state with 111.3 ps of slack, and the worst path between flops
+has 316.4 ps. The gearbox, with the refill rule for a released
 parity bank, has 476.1 ps between flops.
 
 No other run has a negative slack.
