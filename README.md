@@ -280,6 +280,15 @@ Each line is a failing test, a missed target or a part not yet built or run.
   receive side, and none checks at which superframe a disable or a select in
   lock takes effect against the cycle rules of the interface specification
   (`mode_rx_enable_toggle` accepts any whole-superframe prefix).
+- Transmit boundary rule (interface specification, Transmit path), parts no
+  top-level case checks: the split in the transfer cycle itself (a clear acts
+  at the boundary, a select at the one after), the start of a run with
+  payload taken before the set, and the resume after a switch. The unit
+  testbench checks the same thresholds at the transmit unit's inputs
+  (`boundary_sweep`, `make test-tx`). The stress check of cancelled clears
+  (`stress_tx_switch_*`) cannot see a stop where the line and the payload both
+  end on a beat boundary, and does not require a stop next to a run start or
+  a switch.
 - The address checks of the RAM wrapper fire in the first power-up cycle of
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
