@@ -957,12 +957,22 @@ void tx_enable_toggle(Bench& b, const Options&) {
   b.wait_for([&] { return static_cast<long>(b.txc.line.size()) > sf_bits + sf_bits / 2; }, 40000);
   b.write_refused(kRegFramerCfg, 64 | (8 << 8) | (2 << 16) | (4 << 20));
 
-  // Clear for real: the superframe completes and the side stops
+  // Clear for real. Every superframe whose first payload beat was transferred before the cycle
+  // of the clear completes, and the side stops after the last of them.
   b.write(kRegCtrl, 0);
+  const long clear_done = b.cycle - 1;
+  const long payload_bits = 8L * profile.k() - framer.aw_len;
+  const long beats_before = static_cast<long>(
+      std::lower_bound(b.txp.cycles.begin(), b.txp.cycles.end(), clear_done) - b.txp.cycles.begin());
+  const long expected = std::max(1L, (beats_before * kLine + payload_bits - 1) / payload_bits);
+  std::printf("  clear in cycle %ld after %ld payload beats, %ld superframes to complete\n", clear_done,
+              beats_before, expected);
   b.wait_status(kStTxIdle, kStTxIdle, 40000, "TX_IDLE");
   b.run(50);
   long stop_line = static_cast<long>(b.txc.line.size());
-  b.check(b.txc.marks.size() == 2, "superframes started before the stop: " + std::to_string(b.txc.marks.size()));
+  b.check(static_cast<long>(b.txc.marks.size()) == expected,
+          "superframes started before the stop: " + std::to_string(b.txc.marks.size()) + ", rule gives " +
+              std::to_string(expected));
   long end_bit = b.txc.marks.empty() ? 0 : b.txc.marks.back() + sf_bits;
   b.check(stop_line == (end_bit + kLine - 1) / kLine * kLine,
           "line stopped at bit " + std::to_string(stop_line) + ", superframe ends at " + std::to_string(end_bit));
@@ -971,8 +981,8 @@ void tx_enable_toggle(Bench& b, const Options&) {
   long used = first.payload_used;
   long taken = static_cast<long>(b.txp.taken.size());
   long restart_payload = (used + kLine - 1) / kLine * kLine;
-  b.check(first.superframes == 2, "first run checked " + std::to_string(first.superframes) + " superframes");
-  std::printf("  %ld payload bits taken at the stop, %ld used by the two superframes\n", taken, used);
+  b.check(first.superframes == expected, "first run checked " + std::to_string(first.superframes) + " superframes");
+  std::printf("  %ld payload bits taken at the stop, %ld used by the first run\n", taken, used);
 
   // Start again: new superframe at a beat boundary, payload from the next whole beat
   b.write(kRegCtrl, 1);
@@ -980,7 +990,9 @@ void tx_enable_toggle(Bench& b, const Options&) {
   b.write(kRegCtrl, 0);
   b.wait_status(kStTxIdle, kStTxIdle, 60000, "TX_IDLE");
   b.txp.on = false;
-  b.check(b.txc.marks.size() > 2 && b.txc.marks[2] == stop_line, "restart superframe not at the first new line bit");
+  const size_t restart = static_cast<size_t>(expected);
+  b.check(b.txc.marks.size() > restart && b.txc.marks[restart] == stop_line,
+          "restart superframe not at the first new line bit");
   TxCheck second = check_tx_line(b, {&profile}, framer, b.txp.taken, restart_payload, b.txc.line, b.txc.marks,
                                  stop_line, static_cast<long>(b.txc.line.size()), "run 2");
   b.check(second.superframes >= 2, "second run checked only " + std::to_string(second.superframes) + " superframes");
