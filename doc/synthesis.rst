@@ -7,8 +7,9 @@ answers two questions: whether every pipeline stage fits 1.875 ns, and how many
 cells each unit needs in the layout build (two cores, ``Z_MAX`` 64). You run it
 from the repository root. Each run writes into ``build/syn/full/<run>/`` or
 ``build/syn/layout/<run>/``, and the target ends with a summary table and one
-``TARGET`` line per run. Runs are independent, so ``make -j 3 synth`` runs three
-at a time. The whole list takes several hours. A run repeats only when the
+``TARGET`` line per run. The target fails when a run has a negative worst
+slack (``MISS``) or when a report of a run is missing or cannot be parsed.
+Runs are independent, so ``make -j 3 synth`` runs three at a time. The whole list takes several hours. A run repeats only when the
 sources in its own file lists or the synthesis scripts change.
 
 Method
@@ -680,13 +681,13 @@ passed, 0 failed) and the schedule is untouched, with pass two still at
 Header to stage I
 ~~~~~~~~~~~~~~~~~
 
-``full/czf_core_ctrl`` misses its port budget by 5.9 ps from ``z[3]`` to
-``issue_rotation[52]``. ``z`` fans out
-to the 64 slot rotations, and abc drives it through six ``HB1xp67`` buffers in
-a row (670 ps) before nine cells of logic. ``z`` is the active header, held in
-a register that changes only while the core is idle, and every header path of
-``layout/czf_core_macro`` passes. The RTL is left as it is, and the path should
-be checked again after placement.
+``z`` fans out to the 64 slot rotations of ``czf_core_ctrl``, and abc can
+drive it through a chain of ``HB1xp67`` buffers before the logic. The path from
+``z`` to ``issue_rotation`` meets its port budget in the run of the table
+(worst slack of ``full/czf_core_ctrl`` 109.4 ps), and every header path of
+``layout/czf_core_macro`` passes. ``z`` is the active header, held in a
+register that changes only while the core is idle, so the RTL is left as it
+is.
 
 Transmit short plan
 ~~~~~~~~~~~~~~~~~~~
@@ -715,7 +716,7 @@ stops the side waits for it, the worst path runs from the ``ctrl`` input port
 between flops has 331.1 ps. The gearbox, with the refill rule for a released
 parity bank, has 476.1 ps between flops.
 
-No other run has a negative slack.
+No run of the tables above has a negative slack.
 
 Layout cell counts
 ------------------

@@ -49,6 +49,8 @@ def main():
     for run, worst in results:
         verdict = "PASS" if worst >= 0 else "MISS"
         print(f"TARGET slack_{run.replace('/', '_')}: measured {worst:.1f} ps (requirement 0) {verdict}")
+        failed = failed or worst < 0
+    print("synth: FAIL" if failed else "synth: PASS")
     sys.exit(1 if failed else 0)
 
 
