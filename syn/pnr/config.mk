@@ -113,8 +113,8 @@ CZF_UTILIZATION_czf_rx_framer_pipeline = 20
 CZF_DENSITY_czf_rx_framer_pipeline = 0.40
 
 # On its first run the die of czf_dispatch_shell, 247 um wide at 6%, gave a clock tree of
-# 330 to 640 ps at WC, and the hold repair of its input registers against the 230 ps of
-# port_clk reached the flow's buffer limit. Its pins therefore go on two layer pairs,
+# 330 to 640 ps at WC, and the hold repair of its input registers reached the flow's
+# buffer limit. Its pins therefore go on two layer pairs,
 # which takes a quarter of the die.
 CZF_PIN_LAYERS_czf_dispatch_shell = 2
 ifeq ($(CZF_PIN_LAYERS_$(CZF_UNIT)),2)
@@ -148,42 +148,7 @@ CZF_DENSITY_czf_output = 0.45
 CZF_UTILIZATION_czf_reset_sync = 1
 CZF_UTILIZATION_czf_fifo = 10
 
-# Repair hold to a margin per unit. The port clock carries the insertion delay of WC, about
-# 120 to 180 ps more than a unit's clock tree has at BC, so every output driven from a flop
-# gets hold buffers for BC, and the repair after clock tree synthesis brings them only to
-# zero with the parasitics of placement. The first runs of czf_rx_check, czf_rx_align,
-# czf_tx_short_plan and czf_core_reduced_shell lost that zero in detailed routing (-13.6,
-# -28.5, -15.4 and -22.4 ps), and the first run of czf_cnu_stage ended global routing at
-# -0.3 ps, and the first runs of czf_reset_sync and czf_fifo ended at -0.9 and -4.0 ps,
-# so their second runs repair to a margin. czf_hunt_group and czf_core_reduced were
-# started with one, and so were the shells, whose window and write registers drive about
-# 5,000 output bits.
-# In czf_core_ctrl the routed clock tree came out 40 to 60 ps faster than at clock tree
-# synthesis, and the flop-to-port paths lost up to 27 ps of hold at BC after global routing.
-CZF_HOLD_MARGIN_czf_core_ctrl = 40
-CZF_HOLD_MARGIN_czf_rx_check = 60
-CZF_HOLD_MARGIN_czf_rx_align = 60
-CZF_HOLD_MARGIN_czf_hunt_group = 30
-CZF_HOLD_MARGIN_czf_tx_short_plan = 40
-CZF_HOLD_MARGIN_czf_core_reduced_shell = 40
-CZF_HOLD_MARGIN_czf_core_reduced = 40
-CZF_HOLD_MARGIN_czf_cnu_stage = 40
-CZF_HOLD_MARGIN_czf_reset_sync = 40
-CZF_HOLD_MARGIN_czf_fifo = 40
-CZF_HOLD_MARGIN_czf_dispatch_shell = 40
-CZF_HOLD_MARGIN_czf_rx_framer_pipeline = 40
-
-# The first run of czf_regs with port_clk ended global routing at -0.1 ps and lost hold at
-# BC on the ctrl outputs in detailed routing (-23.2 ps at ctrl[62]).
-CZF_HOLD_MARGIN_czf_regs = 40
-
-# Of the units run with port_clk and no margin, only czf_profile kept its hold at BC. The
-# stage A slice, the output unit and the funnel slice drive hundreds of outputs from flops
-# and take hours to route, so their first runs under port_clk already repair to the margin
-# that the others needed.
-CZF_HOLD_MARGIN_czf_qsn_stage = 40
-CZF_HOLD_MARGIN_czf_output = 40
-CZF_HOLD_MARGIN_czf_funnel_stage = 40
+# Repair hold to a margin per unit, where a layout lost hold after the flow's repair
 ifneq ($(CZF_HOLD_MARGIN_$(CZF_UNIT)),)
 export HOLD_SLACK_MARGIN = $(CZF_HOLD_MARGIN_$(CZF_UNIT))
 endif
