@@ -33,80 +33,75 @@ the unit is chosen with ``CZF_UNIT``.
        except ``czf_qsn_stage``, ``czf_funnel_stage`` and ``czf_output_half``
        at 25% and 0.45, and ``czf_output`` at 30% and 0.45
    * - Timing repair
-     - The flow's own, with its default buffer limit and no setup margin, and
-       a hold margin of 30 to 60 ps in the units that ``syn/pnr/config.mk``
-       names, each with its reason
+     - The flow's own, with its default buffer limit and no setup or hold
+       margin
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
      - ``clk`` at 1875 ps
    * - Ports
      - Input and output delays of 400 ps (maximum) and 50 ps (minimum) on every
-       port except ``clk``, including ``rst_n``, against the virtual clock
-       ``port_clk`` (1875 ps, 230 ps source latency)
+       port except ``clk``, including ``rst_n``, against ``clk`` with the clock
+       pin of the unit's first flop in name order as reference pin
 
 The constraints have no timing exception. The reset is timed like any other
 input, so the recovery and removal checks of the asynchronous resets are part
 of the slacks below.
 
-The port delays stand for the registers on the far side of each port. In a
-chip those registers sit behind a clock tree like the one of the unit, so the
-virtual clock ``port_clk`` carries a source latency of 230 ps, the insertion
-delay that the flow's clock tree gave ``czf_core_ctrl`` at ``WC``. The same
-figure is used for every layout and both corners. With the delays counted from
-the ideal clock instead, every input that ends in a flop needed a chain of
-about ten hold buffers after clock tree synthesis (about a fifth of the cells
-of ``czf_qsn_stage`` and ``czf_core_ctrl``), and every output path lost the
-insertion delay from its 1475 ps.
+The port delays stand for the registers on the far side of each port, which in
+a chip sit behind a clock tree like the one of the unit. They are therefore
+counted from the clock arrival at one flop of the unit (``-reference_pin`` of
+``set_input_delay`` and ``set_output_delay``). Before clock tree synthesis that
+arrival is the ideal clock, so the slacks of the floorplan and placement steps
+count the ports like every other path. From clock tree synthesis on it is the
+insertion delay of that flop at each corner, so the far side of every port
+sees the tree of its own corner. ``syn/pnr/czf.sdc`` picks the flop when the
+flow reads the constraints after synthesis, and the flow writes the pin into
+the SDC of every later step (``1_synth.sdc`` to ``6_final.sdc`` in
+``build/pnr/results/asap7/<unit>/base/``). The RAM macros are not flops to
+OpenSTA, so a unit whose clock pins were all on macros would count its ports
+from the clock port, as a unit without flops does. Every unit laid out here
+has flops.
 
-The clock ``clk`` stays ideal until clock tree synthesis, while ``port_clk``
-has its latency from the start. The slacks of the floorplan and placement
-steps therefore count an input path 230 ps short and an output path 230 ps
-long, and show hold violations of about 140 ps at the outputs that the clock
-tree removes. Only the slacks from clock tree synthesis on compare with the
-final ones.
-
-The clock tree of ``czf_core_ctrl`` from its first attempt with ``port_clk``
-(``make pnr-czf_core_ctrl``) has the insertion delays below at the flops'
-clock pins, for a rising edge. The figures after clock tree synthesis were
-read from ``4_cts.odb`` with the placement parasitics, using
-``report_clock_latency``. The final figures come from the extracted
-parasitics, and ``syn/pnr/corners.tcl`` now keeps them for every layout in
-``6_czf_latency_WC.rpt`` and ``6_czf_latency_BC.rpt``.
+The reference is one sink of the tree, so a port check against another flop
+is stricter or looser than its budget by the difference of their insertion
+delays, which is at most the skew of the tree. An input that feeds a flop
+clocked later than the reference loses that difference from its 50 ps of
+hold, and an output driven from such a flop gains it. The far side is also
+taken to have a tree as fast as the unit's own, which for a small unit is
+faster than that of a large neighbour would be. The trees of the units laid
+out with these constraints are below, from ``6_czf_latency_WC.rpt`` and
+``6_czf_latency_BC.rpt`` (rising edge, extracted parasitics), which
+``syn/pnr/corners.tcl`` keeps for every layout.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Corner
-     - Shortest
-     - Longest
-     - Skew
-   * - Clock tree synthesis
-     - ``WC``
-     - 217.0 ps
-     - 276.0 ps
-     - 59.0 ps
-   * - Clock tree synthesis
-     - ``BC``
-     - 140.6 ps
-     - 191.5 ps
-     - 50.9 ps
-   * - Final
-     - ``WC``
-     - 174.0 ps
-     - 213.9 ps
-     - 39.9 ps
-   * - Final
-     - ``BC``
-     - 102.7 ps
-     - 131.4 ps
-     - 28.6 ps
-
-At ``BC`` the virtual clock is therefore 40 to 90 ps later than the unit's own
-flops at clock tree synthesis, and 100 to 130 ps later in the routed layout.
-This tightens hold at the outputs and eases it at the inputs, and the worst
-hold paths at ``BC`` run to output ports.
+   * - Unit
+     - WC shortest
+     - WC longest
+     - BC shortest
+     - BC longest
+   * - ``czf_reset_sync``
+     - 44.4 ps
+     - 47.1 ps
+     - 22.2 ps
+     - 23.2 ps
+   * - ``czf_tx_short_plan``
+     - 112.0 ps
+     - 124.8 ps
+     - 57.2 ps
+     - 64.8 ps
+   * - ``czf_rx_align``
+     - 129.1 ps
+     - 186.2 ps
+     - 74.7 ps
+     - 121.8 ps
+   * - ``czf_hunt_group``
+     - 123.0 ps
+     - 145.1 ps
+     - 70.0 ps
+     - 86.6 ps
 
 RAM macros
 ----------
@@ -205,7 +200,7 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        stage (the synthesis step of ``make pnr-czf_rx_framer_pipeline``)
      - None
    * - ``czf_tx``
-     - 3,751 for the short plan, over 30,000 for each other transmit module
+     - 3,618 for the short plan, over 30,000 for each other transmit module
        (see Transmit side)
      - ``czf_tx_short_plan`` whole (``make pnr-czf_tx_short_plan``)
 
@@ -257,11 +252,17 @@ Results
 
 Slacks are in picoseconds, from the extracted parasitics of the final layout
 with propagated clocks. The cell count is the flow's count of standard cells
-after the final report, buffers and tap cells included. The pass of
-``czf_qsn_stage`` ran under the earlier port constraints, with the port delays
-counted from the ideal clock and no virtual clock. Its run with ``port_clk``
-did not reach a final layout, so its slacks at the ports and its hold buffers
-belong to those constraints.
+after the final report, buffers and tap cells included. Rows marked "current
+constraints" were laid out with the port constraints of Flow settings. The
+other rows are of earlier constraints and were not run again. Most of them
+counted the port delays from a virtual clock ``port_clk`` with a source
+latency of 230 ps at both corners, the insertion delay of ``czf_core_ctrl`` at
+``WC``. Against the faster trees at ``BC`` (about 100 to 130 ps in
+``czf_core_ctrl``) that made every input hold check at ``BC`` about 100 ps
+looser than the 50 ps of minimum input delay, and every output hold check as
+much stricter, which is why those runs repaired hold to a margin of 30 to
+60 ps. The pass of ``czf_qsn_stage`` is of the constraints before that, with
+the port delays counted from the ideal clock.
 
 .. list-table::
    :header-rows: 1
@@ -413,49 +414,39 @@ belong to those constraints.
      - Pass, every net routed
      - ``make pnr-czf_rx_check``
    * - ``czf_rx_align``
-     - Whole, layout configuration, 4% utilization, first run
-     - 8,991 (3,869 after synthesis)
+     - Whole, layout configuration, 4% utilization, current
+       constraints
+     - 8,995 (3,869 after synthesis)
      - 0
-     - 352.5
-     - 101.4
-     - 691.7
-     - -28.5
-     - 0
-     - Fail, hold at ``BC``, every net routed
-     - ``make pnr-czf_rx_align``
-   * - ``czf_rx_align``
-     - Second run, hold repaired to 60 ps
-     - 10,269
-     - 0
-     - 325.0
-     - 127.0
-     - 672.6
-     - 16.3
+     - 247.2
+     - 21.2
+     - 652.4
+     - 30.1
      - 0
      - Pass, every net routed
      - ``make pnr-czf_rx_align``
    * - ``czf_hunt_group``
-     - ``czf_hunt`` at 8 start positions, layout configuration, hold
-       repaired to 30 ps
-     - 11,027 (10,175 after synthesis)
+     - ``czf_hunt`` at 8 start positions, layout configuration,
+       current constraints
+     - 10,970 (10,175 after synthesis)
      - 0
-     - 860.0
-     - 100.5
-     - 1,295.0
-     - 3.4
+     - 857.2
+     - 37.2
+     - 1,409.1
+     - 41.3
      - 0
      - Pass, every net routed
      - ``make pnr-czf_hunt_group``
    * - ``czf_tx_short_plan``
-     - Whole, layout configuration, hold margin of 40 ps
-     - 5,980 (3,751 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 4,292 (3,618 after synthesis)
      - 0
-     - 41.7
-     - 82.8
-     - 589.2
-     - 26.1
+     - 119.8
+     - 50.2
+     - 640.9
+     - 36.4
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_tx_short_plan``
    * - ``czf_core_reduced``
      - Whole core, reduced configuration, every store in macros, 35%
@@ -509,15 +500,15 @@ belong to those constraints.
      - Pass on the second attempt, every net routed
      - ``make pnr-czf_cnu_stage``
    * - ``czf_reset_sync``
-     - Whole, default two stages, hold margin of 40 ps
-     - 96
+     - Whole, default two stages, current constraints
+     - 82 (5 after synthesis)
      - 0
-     - 1,206.2
-     - 90.6
-     - 1,265.7
-     - 42.5
+     - 1,338.8
+     - 36.3
+     - 1,413.4
+     - 33.8
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_reset_sync``
    * - ``czf_dispatch_shell``
      - ``czf_dispatch`` without its lane funnels, layout configuration, 6%
@@ -1133,55 +1124,42 @@ beat in and out and the two pin masks). The pin placer puts a pin on every
 second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
 core is sized for the pins at 4% utilization with a placement density of 0.30.
 
-``czf_hunt_group`` passed on its first run, at 30% utilization and a
-placement density of 0.50, with the hold margin of 30 ps that the first run of
-``czf_rx_check`` called for. Its worst setup path at
-``WC`` runs from the mask register ``aw_mask_q[51]`` into a chunk count of the
-correlators, and its worst hold path at ``BC`` from the ``check_errors[7]``
-register to its output. The hold repair added 57 buffers, 39 in clock tree
-synthesis and 18 after global routing, which ended with a worst hold slack of
-30.4 ps.
-Global routing used 8.6% of the routing resources without overflow. The
-detailed router took four iterations (1,741, 164, 64 and 0 violations) and
-13 minutes, with a peak of 4.5 GB, and the whole run 20 minutes.
+``czf_hunt_group`` passes at 30% utilization and a placement density of 0.50.
+The flow's repair finds no hold violation after clock tree synthesis or global
+routing, so the unit has no hold buffers. Its worst setup path at ``WC`` runs
+from the mask register ``aw_mask_q[51]`` into a chunk count of the
+correlators, and its worst hold path at both corners from the input
+``aw_word[117]`` to its register. Global routing used 8.6% of the routing
+resources without overflow. The detailed router took five iterations (1,695,
+136, 75, 1 and 0 violations) and 17 minutes, with a peak of 4.8 GB, and the
+whole run took 29 minutes on a machine shared with other jobs.
 
-The first runs of ``czf_rx_check`` and ``czf_rx_align`` routed every net
-without a router violation and met setup at both corners, but failed hold at
-``BC`` on an output driven by a flop (``errors[6]`` at -13.6 ps and
-``superframe`` at -28.5 ps). The port delays in ``syn/pnr/czf.sdc`` are counted
-from a virtual clock with the 230 ps insertion delay of the clock tree at
-``WC``, which is about 180 ps more than the tree has at ``BC``, so every such
-output needs hold buffers at ``BC``. The flow's repair met hold after global
-routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
-second runs start again from clock tree synthesis and repair hold to a margin
-of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
+``czf_rx_check`` has not been laid out with the current port constraints. Its
+figures are of the earlier virtual port clock with 230 ps of insertion delay at
+both corners. Its first run under those constraints failed hold at ``BC`` by
+13.6 ps on the flop-driven output ``errors[6]``, and its second run, which
+repaired hold to a margin of 60 ps, passed. That run's hold repair added 30
+buffers, 6 in clock tree synthesis and 24 after global routing, which ended
+with a worst hold slack of 61.2 ps and 15.9% of the routing resources in use.
+Its worst setup path at ``WC`` runs from the input ``offset[1]`` through the
+funnel to ``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]``
+to the ``done`` output. The detailed router took seven iterations (2,268, 215,
+139, 8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB.
 
-The detailed router of the first ``czf_rx_check`` run took four iterations
-(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
-of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
-16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
-and end cells to that die, 3,405 input and output buffers and 140 buffers on
-long nets, which with the clock tree and the hold buffers takes it from 3,869
-cells to 8,991.
-
-The second run of ``czf_rx_check`` passed. Its hold repair added 30 buffers,
-6 in clock tree synthesis and 24 after global routing, which ended with a worst
-hold slack of 61.2 ps and 15.9% of the routing resources in use. Its worst
-setup path at ``WC`` runs from the input ``offset[1]`` through the funnel to
-``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]`` to the
-``done`` output. The detailed router took seven iterations (2,268, 215, 139,
-8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB, and the run
-from clock tree synthesis on took 16 minutes.
-
-The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
-repair found 587 endpoints below the margin after clock tree synthesis and
-added 1,296 buffers, 641 there and 655 after global routing, which ended with a
-worst hold slack of 59.6 ps and 10.9% of the routing resources in use. Its
-worst setup path at ``WC`` runs from the input ``current_deliver`` to
-``out_beat[500]`` between the two port delays, and its worst hold path at
-``BC`` from ``carry_word[121]`` to ``out_beat[629]``. The detailed router took
-four iterations (1,185, 135, 55 and 0 violations) and 11 minutes, with a peak
-of 6.6 GB, and the run from clock tree synthesis on took 15 minutes.
+``czf_rx_align`` passes with the shared flow settings. Its hold repair after
+clock tree synthesis finds 17 endpoints, the inputs of the ``carry_mask`` and
+``carry_word`` registers with up to -8.7 ps, and adds 17 buffers. These flops
+are clocked later than the reference flop, by up to the skew of 47 ps at
+``BC``, and with their own hold time that takes more than the 50 ps of
+minimum input delay. Global routing ends with 24.9 ps of hold slack at 10.9%
+of the routing resources, without overflow. The worst setup path at ``WC``
+runs from the input ``current_valid`` to ``out_beat[846]`` between the two
+port delays, and the worst hold path at both corners is the removal check from
+``rst_n`` to ``carry_mask[61]``. The flow adds 1,496 tap and end cells to the
+large die and 3,405 input and output buffers, which with the clock tree take
+it from 3,869 cells to 8,995. The detailed router took four iterations (1,318,
+189, 80 and 0 violations) and 30 minutes, with a peak of 7.0 GB, and the whole
+run took 44 minutes on a machine shared with other jobs.
 
 Receive shells
 ~~~~~~~~~~~~~~
@@ -1347,7 +1325,7 @@ enough for a layout, at any configuration the RTL allows.
      - Layout
    * - ``czf_tx_short_plan``
      - Layout
-     - 3,751
+     - 3,618
      - Whole (``make pnr-czf_tx_short_plan``)
    * - ``czf_tx_framer``
      - Layout
@@ -1529,12 +1507,9 @@ The encoder's rotator and row loops pass slang's default unroll limit of
 4,000, so ``syn/pnr/config.mk`` raises it for ``czf_encoder``,
 ``czf_encoder_reduced`` and ``czf_tx``.
 
-The first layout of ``czf_tx_short_plan`` used the shared floorplan and flow
-settings. Every net was routed and the detailed router ended without a
-violation after six iterations (982, 101, 62, 1, 1 and 0), but the hold slack
-at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below,
-as the flow reports them over both corners, with the final slacks of each
-corner from the check.
+``czf_tx_short_plan`` is laid out with the shared floorplan and flow settings,
+and it passes. Its figures are below, as the flow reports them over both
+corners, with the final slacks of each corner from the check.
 
 .. list-table::
    :header-rows: 1
@@ -1543,85 +1518,40 @@ corner from the check.
      - Cells
      - Setup slack
      - Hold slack
-   * - Floorplan (ideal clocks)
-     - 4,048
-     - 82.8
-     - -141.5
-   * - Detailed placement (ideal clocks)
-     - 4,470
-     - 4.4
-     - -120.8
+   * - Floorplan (ideal clock)
+     - 3,926
+     - 288.8
+     - 21.8
+   * - Detailed placement (ideal clock)
+     - 4,267
+     - 111.1
+     - 37.5
    * - Clock tree synthesis
-     - 5,097
-     - 68.6
-     - 0.0
+     - 4,292
+     - 113.1
+     - 37.7
    * - Global routing, after the flow's repair
-     - 5,097
-     - 38.8
-     - 0.7
+     - 4,292
+     - 91.5
+     - 38.3
    * - Final, ``WC``
-     - 5,097
-     - 68.7
-     - 80.7
+     - 4,292
+     - 119.8
+     - 50.2
    * - Final, ``BC``
-     - 5,097
-     - 608.7
-     - -15.4
+     - 4,292
+     - 640.9
+     - 36.4
 
-The hold repair after clock tree synthesis starts from 206 violating endpoints
-and clears them with 596 buffers. Every endpoint named in its log is an output
-(``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them
-because the port delays are counted from a virtual clock with 230 ps of
-insertion delay, while this small unit's own clock tree has about 60 ps at
-``BC``, so a path from a flop to an output must take at least 180 ps there.
-The failing path at ``BC`` runs from ``place_q[293]`` to ``plan[164]`` and
-arrives at 164.6 ps. The repair had brought the hold slack to zero with the
-parasitics of placement, and global routing left 0.7 ps, which the parasitics
-of the routed wires took away. The worst setup path at ``WC`` runs from the
-input ``cw[1]`` to ``plan[130]`` through the plan's selection, between the two
-port delays. Global routing used 12.8% of the routing resources without
-overflow, and the whole run took 12 minutes.
-
-The second attempt keeps a hold margin of 40 ps in the flow's repair for this
-unit (``syn/pnr/config.mk``), and it passes. Its figures are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Cells
-     - Setup slack
-     - Hold slack
-   * - Detailed placement (ideal clocks)
-     - 4,470
-     - 4.4
-     - -120.8
-   * - Clock tree synthesis
-     - 5,972
-     - 16.0
-     - 25.3
-   * - Global routing, after the flow's repair
-     - 5,980
-     - 15.8
-     - 40.4
-   * - Final, ``WC``
-     - 5,980
-     - 41.7
-     - 82.8
-   * - Final, ``BC``
-     - 5,980
-     - 589.2
-     - 26.1
-
-The hold repair after clock tree synthesis starts from 240 endpoints below the
-margin and stops at 25.3 ps with a warning that it cannot reach the margin
-everywhere (``RSZ-0064``). The repair after global routing adds eight more
-buffers. The detailed router took six iterations (1,096, 112, 51, 1, 1 and 0
-violations) and 6 minutes, with a peak of 3.8 GB, and the whole run took 10
-minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
-``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
-output ``plan[154]``. The hold buffers cost the setup slack of the paths from
-input to output, from 68.7 ps in the first attempt to 41.7 ps.
+The flow's repair finds no hold violation after clock tree synthesis or
+global routing, so the unit has no hold buffers. The routed clock tree
+reaches the flops after 112.0 to 124.8 ps at ``WC`` and 57.2 to 64.8 ps at
+``BC``. The worst setup path at ``WC`` runs from the input ``cw[0]`` to the
+output ``plan[130]`` through the plan's selection, between the two port
+delays, and the worst hold path at ``BC`` runs from ``place_q[7]`` back to its
+own input. The detailed router took six iterations (886, 104, 46, 4, 4 and 0
+violations) and 12 minutes, with a peak of 3.6 GB, and the whole run took
+25 minutes on a machine shared with other jobs.
 
 Known limits
 ------------

@@ -117,10 +117,10 @@ coverage and the design review.
 | Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16) | routed, no DRC, no negative slack | 11,392 cells, WC +269.2/+84.3 ps, BC +703.3/+13.6 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
 | Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers | routed, no DRC, no negative slack | 11,009 cells, WC +281.6/+97.7 ps, BC +1,152.9/+14.8 ps, 0 DRC | `make pnr-czf_cnu_stage` |
 | Layout of `czf_rx_check` with `czf_rx_funnel`, whole | routed, no DRC, no negative slack | 7,349 cells, WC +386.6/+119.6 ps, BC +817.5/+40.2 ps, 0 DRC | `make pnr-czf_rx_check` |
-| Layout of `czf_rx_align`, whole | routed, no DRC, no negative slack | 10,269 cells, WC +325.0/+127.0 ps, BC +672.6/+16.3 ps, 0 DRC | `make pnr-czf_rx_align` |
-| Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers | routed, no DRC, no negative slack | 11,027 cells, WC +860.0/+100.5 ps, BC +1,295.0/+3.4 ps, 0 DRC | `make pnr-czf_hunt_group` |
-| Layout of `czf_tx_short_plan`, whole | routed, no DRC, no negative slack | 5,980 cells, WC +41.7/+82.8 ps, BC +589.2/+26.1 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
-| Layout of `czf_reset_sync`, whole | routed, no DRC, no negative slack | 96 cells, WC +1,206.2/+90.6 ps, BC +1,265.7/+42.5 ps, 0 DRC | `make pnr-czf_reset_sync` |
+| Layout of `czf_rx_align`, whole, current port constraints | routed, no DRC, no negative slack | 8,995 cells, WC +247.2/+21.2 ps, BC +652.4/+30.1 ps, 0 DRC | `make pnr-czf_rx_align` |
+| Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers, current port constraints | routed, no DRC, no negative slack | 10,970 cells, WC +857.2/+37.2 ps, BC +1,409.1/+41.3 ps, 0 DRC | `make pnr-czf_hunt_group` |
+| Layout of `czf_tx_short_plan`, whole, current port constraints | routed, no DRC, no negative slack | 4,292 cells, WC +119.8/+50.2 ps, BC +640.9/+36.4 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
+| Layout of `czf_reset_sync`, whole, current port constraints | routed, no DRC, no negative slack | 82 cells, WC +1,338.8/+36.3 ps, BC +1,413.4/+33.8 ps, 0 DRC | `make pnr-czf_reset_sync` |
 | Gate level, ASAP7 netlists of the layout flow's synthesis in the layout top, `e2e_layout_z64` | every unit passes against the model | 6 of 8 units pass (`czf_reset_sync`, `czf_regs`, `czf_profile` and `czf_output` in `make gate-units-control`, `czf_dispatch` in `make gate-units-dispatch`, `czf_rx_framer` in `make gate-units-receive`), `czf_tx` and `czf_core` not run | `make gate-units-<group>` |
 | Gate level, each unit netlist started from X in Icarus | control outputs known after reset | 6 of 8 units pass, `czf_output` after its `tlast` change, `czf_tx` and `czf_core` not run | `make gate-reset-<unit>` |
 
@@ -199,14 +199,20 @@ Each line is a failing test, a missed target or a part not yet built or run.
   slack left after 7,076 buffers, so it is listed as a miss. The framer without its correlators, late check and
   delivery stage is still 51,209 cells (`czf_rx_framer_pipeline`, not laid
   out).
-- Layout port constraints: the virtual port clock carries 230 ps of insertion
-  delay at both corners, the figure of WC, while the routed clock trees have
-  about 100 to 130 ps at BC. Output hold at BC is therefore about 100 ps
-  stricter than a chip would make it, and nine passing layouts repair hold to
-  a margin of 30 to 60 ps (`syn/pnr/config.mk`). `czf_regs` (on its second
-  attempt) and `czf_profile` pass again with the virtual clock, but the pass
-  of `czf_qsn_stage` is still that of the earlier constraints, so `make pnr`
-  has not run as a whole with the current ones.
+- Layout port constraints: the port delays are counted from the clock pin of
+  one flop of each unit (`syn/pnr/czf.sdc`), so the far side of every port is
+  taken to have a clock tree like the unit's own at each corner. A port check
+  against another flop of the unit is off its budget by up to the skew of the
+  tree (up to 57 ps at WC in the layouts run with these constraints), and the
+  far side of a small unit gets that unit's small tree. `czf_reset_sync`,
+  `czf_tx_short_plan`, `czf_rx_align` and `czf_hunt_group` pass with these
+  constraints. `czf_regs`, `czf_profile`, `czf_core_ctrl`,
+  `czf_core_reduced_shell`, `czf_cnu_stage` and `czf_rx_check` have not been
+  laid out with them. Their figures are of a virtual port clock with the WC
+  insertion delay of 230 ps at both corners, under which every input hold
+  check at BC ran about 100 ps looser than the 50 ps minimum input delay, and
+  the pass of `czf_qsn_stage` is of the constraints before that (delays from
+  the ideal clock). `make pnr` has not run as a whole.
 - `czf_output` whole (`make pnr-czf_output`, 43,776 cells after the flow's
   synthesis), `czf_output_half` (the output unit with 128-bit lines) and
   `czf_funnel_stage` (one dispatcher lane funnel) are set up and have not
