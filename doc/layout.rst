@@ -241,11 +241,10 @@ rotator of ``czf_qsn_stage``, and its cell area after synthesis (5,173 um2,
 27% of it in flops) is 1.8 times that slice's. It keeps the slice's placement
 density of 0.45, which sets the pin density that the detailed router meets,
 and takes 30% utilization instead of 25%, so that its die is about 1.5 times
-the slice's and not 1.8 times, to hold down the router's memory. It repairs
-hold to 40 ps from its first run, like the other units with wide flop-driven
-outputs. Its synthesis step has run (43,776 cells in a run with two threads),
-and the layout itself has not been started, because the one layout slot of
-the machine was taken by ``czf_qsn_stage`` and other layouts.
+the slice's and not 1.8 times, to hold down the router's memory. Its
+synthesis step has run (43,776 cells in a run with two threads), and the
+layout itself has not been started, because the one layout slot of the
+machine was taken by ``czf_qsn_stage`` and other layouts.
 
 Results
 -------
@@ -301,13 +300,13 @@ the port delays counted from the ideal clock.
      - Pass, every net routed
      - ``make pnr-czf_regs``
    * - ``czf_profile``
-     - Whole, layout configuration, 16 macros
-     - 23,367 (17,720 after synthesis, macros included)
+     - Whole, layout configuration, 16 macros, current constraints
+     - 23,372 (17,720 after synthesis, macros included)
      - 16
-     - 120.0
-     - 74.4
-     - 561.9
-     - 18.7
+     - 91.4
+     - 54.8
+     - 573.8
+     - 32.8
      - 0
      - Pass, every net routed
      - ``make pnr-czf_profile``
@@ -358,7 +357,7 @@ the port delays counted from the ideal clock.
      - Pass, every net routed
      - ``make pnr-czf_core_ctrl``
    * - ``czf_output``
-     - Whole, layout configuration, 30% utilization, hold margin of 40 ps
+     - Whole, layout configuration, 30% utilization
      - 43,776 after synthesis, not laid out
      - 0
      - 
@@ -476,16 +475,16 @@ the port delays counted from the ideal clock.
        (``DPL-0036``)
      - ``make pnr-czf_core_reduced``
    * - ``czf_core_reduced_shell``
-     - Core without its datapath, reduced configuration, hold margin of
-       40 ps
-     - 11,392 (9,760 after synthesis)
+     - Core without its datapath, reduced configuration, current
+       constraints
+     - 10,760 (9,760 after synthesis)
      - 0
-     - 269.2
-     - 84.3
-     - 703.3
-     - 13.6
+     - 277.5
+     - 41.8
+     - 711.5
+     - 29.1
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
      - 8 rows of the check-node unit, layout configuration, 25% utilization,
@@ -603,10 +602,10 @@ machine's out-of-memory handler had stopped this router twice before, at about
 4.4 GB while other jobs held the rest of the memory, and each time it was
 started again from global routing.
 
-The run of ``czf_profile`` with ``port_clk`` keeps the shared floorplan and
-the flow's own hold repair, and it passes on its first attempt. Its figures
-are below, as the flow reports them over both corners, with the final slacks
-of each corner from the check.
+``czf_profile`` keeps the shared floorplan and the flow's own hold repair, and
+it passes with the current constraints. Its figures are below, as the flow
+reports them over both corners, with the final slacks of each corner from the
+check.
 
 .. list-table::
    :header-rows: 1
@@ -615,43 +614,44 @@ of each corner from the check.
      - Cells
      - Setup slack
      - Hold slack
-   * - Floorplan (ideal clocks)
+   * - Floorplan (ideal clock)
      - 21,354
      - 344.6
-     - -140.2
-   * - Detailed placement (ideal clocks)
-     - 23,082
-     - 112.4
-     - -124.8
+     - 0.0
+   * - Detailed placement (ideal clock)
+     - 23,107
+     - 155.6
+     - 22.9
    * - Clock tree synthesis
-     - 23,367
-     - 148.5
-     - 5.1
+     - 23,372
+     - 154.6
+     - 31.1
    * - Global routing, after the flow's repair
-     - 23,367
-     - 120.1
-     - 36.0
+     - 23,372
+     - 103.4
+     - 28.3
    * - Final, ``WC``
-     - 23,367
-     - 120.0
-     - 74.4
+     - 23,372
+     - 91.4
+     - 54.8
    * - Final, ``BC``
-     - 23,367
-     - 561.9
-     - 18.7
+     - 23,372
+     - 573.8
+     - 32.8
 
-The hold repair of clock tree synthesis finds 76 endpoints with hold
-violations and adds 24 buffers, and with the parasitics of global routing no
-hold violation is left. Global routing used 11.8% of the routing resources
-without overflow. The routed clock tree reaches the flops after 111.9 to
-167.4 ps at ``BC`` (rising edge). The worst setup path at ``WC`` runs from the
-input ``prof_req[45]`` to the output ``prof_rsp[4]`` between the two port
-delays, and the worst hold path at ``BC`` from the ``u_switch.tx_hdr[144]``
-register to its output. The macro placement took 12 minutes. The detailed
-router took five iterations (6,214, 658, 484, 4 and 0 violations) and 76
-minutes, with a peak of 9.1 GB, and the whole run took 110 minutes on a
-machine shared with other jobs. The two earlier runs, under the earlier port
-constraints, also passed.
+The flow's repair finds no hold violation after clock tree synthesis or
+global routing, so the unit has no hold buffers. Global routing used 11.8% of
+the routing resources without overflow. The routed clock tree reaches the
+flops after 191.0 to 270.9 ps at ``WC`` and 112.5 to 169.0 ps at ``BC``
+(rising edge), the largest skew of the units laid out here, because the 16
+macros spread the flops over the die. The worst setup path at ``WC`` runs from
+the input ``prof_req[45]`` to the output ``prof_rsp[23]`` between the two port
+delays, and the worst hold path at ``BC`` from ``u_switch.first_read`` to
+``u_switch.tag_first``. The macro placement took 3 minutes. The detailed router
+took five iterations (5,870, 769, 519, 10 and 0 violations) and 85 minutes,
+with a peak of 8.9 GB, and the whole run took 114 minutes on a machine shared
+with other jobs. Both figures include 4 minutes in which the router was held
+stopped to keep the machine's memory free for another layout.
 
 Stage A slice
 ~~~~~~~~~~~~~
@@ -952,8 +952,9 @@ The only submodules of the datapath besides its stores are the rotators, which
 ``czf_qsn_stage`` covers, and the check-node unit, so the rest of it cannot be
 laid out on its own.
 
-The whole core starts at 35% utilization and a placement density of 0.45, with
-the hold margin of 40 ps that the shell needed. Utilization counts the macro
+The whole core starts at 35% utilization and a placement density of 0.45. Its
+two runs, under the earlier port constraints, repaired hold to a margin of
+40 ps, as the shell then needed. Utilization counts the macro
 area, which is about two thirds of the area after synthesis (7,983 of
 11,800 um2), so its standard cells see about 20% of the core outside the 2 um
 macro halos, near the 25% of the stage A slice.
@@ -1017,23 +1018,15 @@ The shell uses the shared floorplan. Its ports towards the datapath take the
 shared port constraints in place of the paths through the datapath, so its
 slacks say nothing about the paths that cross between the two.
 
-The first run of the shell routed every net without a router violation, but
-ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
-cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
-repair, which covers both corners, had left 0.1 ps on that path after global
-routing, and the extracted parasitics took the rest. Paths from a flop to an
-output are the tightest hold checks at ``BC``, because the virtual clock of the
-port constraints keeps its 230 ps there while the clock tree of the shell has
-about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
-synthesis and routing on the same placement with a hold margin of 40 ps for
-the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
-buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
-runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
-the rotation of stage I, and its worst hold path at ``BC`` from
-``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
-ends without overflow at 11.0% of the routing resources. The detailed router
-took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
-memory peaked at 4.0 GB.
+The shell passes with the current constraints and the flow's own repair, which
+finds no hold violation after clock tree synthesis or global routing, so it
+has no hold buffers. Its worst setup path at ``WC`` runs from the input
+``c_word[1]`` to the output ``issue_rotation[3]`` through the rotation of
+stage I, and its worst hold path at ``BC`` from ``u_ctrl.tag_a[0]`` to
+``u_ctrl.tag_b1[0]``. Global routing ends without overflow at 10.8% of the
+routing resources. The detailed router took five iterations (2,571, 213, 106,
+1 and 0 violations) and 33 minutes, with a peak of 4.0 GB, and the whole run
+took 47 minutes on a machine shared with other jobs.
 
 The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
 global routing had ended with -0.3 ps of hold slack after the flow's repair,
@@ -1198,9 +1191,9 @@ the cut from Yosys and about eight minutes of build.
 ``make pnr-czf_dispatch_shell`` and 9,341 port bits: the beat in, the window
 out, the eight lane offsets out, the eight lane blocks in and the writes out.
 Its core is sized for the pins like that of ``czf_rx_align``, at 6%
-utilization with a placement density of 0.40, and it repairs hold to 40 ps
-from its first run, because its window and write registers drive about 5,000
-output bits.
+utilization with a placement density of 0.40. Both of its runs, under the
+earlier port constraints, repaired hold to 40 ps, because its window and write
+registers drive about 5,000 output bits.
 
 The first run used a core of 60,954 um2 at 6% utilization, with the pins in
 9,341 of the 10,400 slots on ``M4`` and ``M5``. It ended detailed placement

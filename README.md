@@ -114,7 +114,7 @@ coverage and the design review.
 | Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros | routed, no DRC, no negative slack | 23,367 cells, WC +120.0/+74.4 ps, BC +561.9/+18.7 ps, 0 DRC | `make pnr-czf_profile` |
 | Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, earlier port constraints (the run with the virtual port clock did not reach a final layout) | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps, 0 DRC | `make pnr-czf_qsn_stage` |
 | Layout of `czf_core_ctrl`, whole, second attempt | routed, no DRC, no negative slack | 31,101 cells, WC +35.7/+75.7 ps, BC +566.0/+10.2 ps, 0 DRC | `make pnr-czf_core_ctrl` |
-| Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16) | routed, no DRC, no negative slack | 11,392 cells, WC +269.2/+84.3 ps, BC +703.3/+13.6 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
+| Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16), current port constraints | routed, no DRC, no negative slack | 10,760 cells, WC +277.5/+41.8 ps, BC +711.5/+29.1 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
 | Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers | routed, no DRC, no negative slack | 11,009 cells, WC +281.6/+97.7 ps, BC +1,152.9/+14.8 ps, 0 DRC | `make pnr-czf_cnu_stage` |
 | Layout of `czf_rx_check` with `czf_rx_funnel`, whole | routed, no DRC, no negative slack | 7,349 cells, WC +386.6/+119.6 ps, BC +817.5/+40.2 ps, 0 DRC | `make pnr-czf_rx_check` |
 | Layout of `czf_rx_align`, whole, current port constraints | routed, no DRC, no negative slack | 8,995 cells, WC +247.2/+21.2 ps, BC +652.4/+30.1 ps, 0 DRC | `make pnr-czf_rx_align` |
