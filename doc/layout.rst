@@ -92,6 +92,11 @@ out with these constraints are below, from ``6_czf_latency_WC.rpt`` and
      - 124.8 ps
      - 57.2 ps
      - 64.8 ps
+   * - ``czf_rx_check``
+     - 101.6 ps
+     - 121.8 ps
+     - 49.9 ps
+     - 56.9 ps
    * - ``czf_rx_align``
      - 129.1 ps
      - 186.2 ps
@@ -102,6 +107,26 @@ out with these constraints are below, from ``6_czf_latency_WC.rpt`` and
      - 145.1 ps
      - 70.0 ps
      - 86.6 ps
+   * - ``czf_cnu_stage``
+     - 148.2 ps
+     - 182.0 ps
+     - 83.7 ps
+     - 103.4 ps
+   * - ``czf_core_reduced_shell``
+     - 141.0 ps
+     - 171.1 ps
+     - 78.8 ps
+     - 97.0 ps
+   * - ``czf_regs``
+     - 149.5 ps
+     - 172.9 ps
+     - 83.8 ps
+     - 98.4 ps
+   * - ``czf_profile``
+     - 191.0 ps
+     - 270.9 ps
+     - 112.5 ps
+     - 169.0 ps
 
 RAM macros
 ----------
@@ -210,8 +235,8 @@ behind it, as ``czf_core_dp`` does around each of its eight rotators.
 ``czf_funnel_stage`` (``syn/pnr/czf_funnel_stage.sv``) puts one
 ``czf_rx_funnel`` between a two-beat window register and a register for the
 lane's block, as ``czf_dispatch`` does for each of its eight lanes. Its window
-is shifted in one LLR per cycle, because under the earlier port constraints
-every input that ended in a flop needed hold buffers. The funnel itself has no
+is shifted in one LLR per cycle, because with the port delays counted from the
+ideal clock every input that ended in a flop needed hold buffers. The funnel itself has no
 flops, so 2,889 of its cells are the registers of the slice.
 
 ``czf_output`` has no submodule other than its FIFO, and its pipeline (read
@@ -278,24 +303,13 @@ the port delays counted from the ideal clock.
      - Result
      - Target
    * - ``czf_regs``
-     - Whole, layout configuration, first run with ``port_clk``
-     - 12,458 (9,706 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 12,307 (9,706 after synthesis)
      - 0
-     - 231.1
-     - 94.3
-     - 681.9
-     - -23.2
-     - 0
-     - Fail, hold at ``BC`` on the ``ctrl`` outputs, every net routed
-     - ``make pnr-czf_regs``
-   * - ``czf_regs``
-     - Second attempt, hold repaired to 40 ps
-     - 13,006
-     - 0
-     - 231.7
-     - 92.8
-     - 682.6
-     - 17.0
+     - 249.8
+     - 37.3
+     - 691.4
+     - 39.8
      - 0
      - Pass, every net routed
      - ``make pnr-czf_regs``
@@ -311,8 +325,8 @@ the port delays counted from the ideal clock.
      - Pass, every net routed
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
-     - One lane of stage A at ``Z_MAX`` 64, 25% utilization, earlier port
-       constraints
+     - One lane of stage A at ``Z_MAX`` 64, 25% utilization, port delays
+       from the ideal clock
      - 31,756 (26,030 after synthesis)
      - 0
      - 402.6
@@ -391,24 +405,13 @@ the port delays counted from the ideal clock.
      - Not run
      - ``make pnr-czf_funnel_stage``
    * - ``czf_rx_check``
-     - Whole, layout configuration, first run
-     - 7,170 (6,603 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 7,119 (6,603 after synthesis)
      - 0
-     - 399.1
-     - 88.4
-     - 823.6
-     - -13.6
-     - 0
-     - Fail, hold at ``BC``, every net routed
-     - ``make pnr-czf_rx_check``
-   * - ``czf_rx_check``
-     - Second run, hold repaired to 60 ps
-     - 7,349
-     - 0
-     - 386.6
-     - 119.6
-     - 817.5
-     - 40.2
+     - 369.3
+     - 24.7
+     - 925.0
+     - 39.6
      - 0
      - Pass, every net routed
      - ``make pnr-czf_rx_check``
@@ -488,15 +491,15 @@ the port delays counted from the ideal clock.
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
      - 8 rows of the check-node unit, layout configuration, 25% utilization,
-       hold margin of 40 ps
-     - 11,009 (9,210 after synthesis)
+       current constraints
+     - 10,320 (9,210 after synthesis)
      - 0
-     - 281.6
-     - 97.7
-     - 1,152.9
-     - 14.8
+     - 279.1
+     - 25.5
+     - 1,151.4
+     - 34.0
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_cnu_stage``
    * - ``czf_reset_sync``
      - Whole, default two stages, current constraints
@@ -574,33 +577,19 @@ the port delays counted from the ideal clock.
 Register and profile units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first run of ``czf_regs`` with ``port_clk`` routed every net without a
-router violation and met setup at both corners, but missed hold at ``BC`` by
-23.2 ps at the output ``ctrl[62]``, which comes straight from its register.
-The hold repair had added 46 buffers after clock tree synthesis and 107 after
-global routing, which ended at -0.1 ps, and the routed clock tree reaches the
-flops after 82.8 to 97.7 ps at ``BC`` (rising edge). The worst setup path at
-``WC`` runs from ``paddr[10]`` to ``prdata[17]`` through the read decode,
-between the two port delays. Global routing used 10.9% of the routing
-resources without overflow. The detailed router took six iterations (2,348,
-143, 55, 1, 1 and 0 violations) and 50 minutes, with a peak of 4.3 GB, and
-the whole run took 60 minutes.
-
-The second attempt repairs hold to a margin of 40 ps (``syn/pnr/config.mk``)
-and starts from the placement of the first. Its hold repair adds 598 buffers
-after clock tree synthesis for 169 endpoints below the margin, and 103 after
-global routing for 96. Global routing ends with 13,006 cells, 224.3 ps of
-setup slack and 40.1 ps of hold slack, at 11.0% of the routing resources. The
-layout passes with ``WC`` +231.7/+92.8 ps and ``BC`` +682.6/+17.0 ps
-(setup/hold), so the margin again lost about 23 ps between global routing and
-the extracted parasitics. The worst hold path at ``BC`` runs from the
-``ctrl[103]`` register to its output, and the worst setup path at ``WC`` from
-``paddr[11]`` to ``prdata[17]``. The detailed router took six iterations
-(2,389, 188, 100, 5, 5 and 0 violations) and 24 minutes, with a peak of
-6.3 GB, and the run from clock tree synthesis on took 33 minutes. The
-machine's out-of-memory handler had stopped this router twice before, at about
-4.4 GB while other jobs held the rest of the memory, and each time it was
-started again from global routing.
+``czf_regs`` passes with the shared flow settings and the current
+constraints. The flow's repair finds no hold violation after clock tree
+synthesis or global routing, so it has no hold buffers. The worst setup
+path at ``WC`` runs from ``paddr[10]`` to ``prdata[20]`` through the read
+decode, between the two port delays, and the worst hold path at both corners
+from a ``cw_event`` input to its register in the statistics block. Global
+routing used 10.8% of the routing resources without overflow. The run went in
+two steps, to global routing (13 minutes) and from there to the end
+(42 minutes). The detailed router took six iterations (2,433, 157, 60, 1, 1
+and 0 violations) and 39 minutes, with a peak of 4.1 GB, on a machine shared
+with other jobs. The second step and the router's time include about a
+minute in which the router was held stopped to keep the machine's memory free
+for other layouts.
 
 ``czf_profile`` keeps the shared floorplan and the flow's own hold repair, and
 it passes with the current constraints. Its figures are below, as the flow
@@ -656,10 +645,10 @@ stopped to keep the machine's memory free for another layout.
 Stage A slice
 ~~~~~~~~~~~~~
 
-Both runs of ``czf_qsn_stage`` used the earlier port constraints, so its hold
-buffers below come from inputs counted against the ideal clock. The first run
-of ``czf_qsn_stage`` used the shared floorplan (40% and 0.60) and
-was stopped after the first iteration of the detailed router with 15,021
+``czf_qsn_stage`` has not been laid out with the current port constraints.
+Its first two runs counted the port delays from the ideal clock, so their hold
+buffers come from inputs counted against that clock. The first run used the
+shared floorplan (40% and 0.60) and was stopped after the first iteration of the detailed router with 15,021
 violations left. The second run uses 25% utilization and a placement density
 of 0.45. Its figures before detailed routing are below, as the flow reports
 them over both corners.
@@ -743,8 +732,9 @@ leave the machine to CI. This run therefore has no final figures.
 Core control
 ~~~~~~~~~~~~
 
-Two earlier runs of ``czf_core_ctrl`` used the earlier port constraints. The
-first stopped in clock tree synthesis, when its hold repair reached the flow's
+``czf_core_ctrl`` has not been laid out with the current port constraints, so
+every run below is of earlier ones. The first two runs counted the port
+delays from the ideal clock. The first stopped in clock tree synthesis, when its hold repair reached the flow's
 limit of 6,146 buffers with -75.8 ps left (``RSZ-0060``). It had started from
 1,820 violating endpoints, mostly the row registers (``layer_word``,
 ``layer_shift``, ``layer_edge``) behind their input ports. The second raised
@@ -817,10 +807,9 @@ runs from the input ``changed_word[9]`` to the output ``c_write[7]`` with
 30.7 ps, and the worst setup slack at ``BC`` is 559.8 ps.
 
 The second attempt repairs hold to a margin of 40 ps in clock tree synthesis
-and global routing (``HOLD_SLACK_MARGIN``, set for this unit in
-``syn/pnr/config.mk``), which covers the 27 ps that the outputs lost after
-global routing. It starts from the placement of the first attempt, and its
-figures are below.
+and global routing (the flow's ``HOLD_SLACK_MARGIN``), which covers the 27 ps
+that the outputs lost after global routing. It starts from the placement of
+the first attempt, and its figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -1028,17 +1017,15 @@ routing resources. The detailed router took five iterations (2,571, 213, 106,
 1 and 0 violations) and 33 minutes, with a peak of 4.0 GB, and the whole run
 took 47 minutes on a machine shared with other jobs.
 
-The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
-global routing had ended with -0.3 ps of hold slack after the flow's repair,
-the case that had failed the shell. The second run repeats clock tree synthesis
-and routing on the same placement with the same margin of 40 ps and passes.
-Clock tree synthesis adds 512 hold buffers and global routing 177, and global
-routing ends without overflow at 8.5% of the routing resources. The worst setup
-path at ``WC`` runs from the ``index[22]`` register to its output port, and the
-worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
-the worst figures of the slice are those of its port constraints. The detailed
-router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
-minutes, and its memory peaked at 4.7 GB.
+``czf_cnu_stage`` passes with the floorplan of the stage A slice, the current
+constraints and the flow's own repair, which finds no hold violation after
+clock tree synthesis or global routing, so it has no hold buffers. Global
+routing ends without overflow at 8.5% of the routing resources. The worst
+setup path at ``WC`` runs from ``u_cnu.b2_pair[1][141]`` to
+``u_cnu.run_state[130]`` inside the check-node unit, and the worst hold path at
+``BC`` from ``first_b1`` to ``u_cnu.b2_first``. The detailed router took four
+iterations (2,619, 250, 87 and 0 violations) and 32 minutes, with a peak of
+4.6 GB, and the whole run took 49 minutes on a machine shared with other jobs.
 
 Receive parts
 ~~~~~~~~~~~~~
@@ -1127,17 +1114,15 @@ resources without overflow. The detailed router took five iterations (1,695,
 136, 75, 1 and 0 violations) and 17 minutes, with a peak of 4.8 GB, and the
 whole run took 29 minutes on a machine shared with other jobs.
 
-``czf_rx_check`` has not been laid out with the current port constraints. Its
-figures are of the earlier virtual port clock with 230 ps of insertion delay at
-both corners. Its first run under those constraints failed hold at ``BC`` by
-13.6 ps on the flop-driven output ``errors[6]``, and its second run, which
-repaired hold to a margin of 60 ps, passed. That run's hold repair added 30
-buffers, 6 in clock tree synthesis and 24 after global routing, which ended
-with a worst hold slack of 61.2 ps and 15.9% of the routing resources in use.
-Its worst setup path at ``WC`` runs from the input ``offset[1]`` through the
-funnel to ``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]``
-to the ``done`` output. The detailed router took seven iterations (2,268, 215,
-139, 8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB.
+``czf_rx_check`` passes with the shared flow settings. The flow's repair finds
+no hold violation after clock tree synthesis or global routing, so it has no
+hold buffers. Its worst setup path at ``WC`` runs from the input ``offset[1]``
+through the funnel to the ``mismatch[83]`` register, and its worst hold path
+at both corners is the removal check from ``rst_n`` to ``busy[1]``. Global
+routing used 16.0% of the routing resources without overflow. The detailed
+router took five iterations (2,576, 327, 217, 1 and 0 violations) and
+37 minutes, with a peak of 2.9 GB, and the whole run took 47 minutes on a
+machine shared with other jobs.
 
 ``czf_rx_align`` passes with the shared flow settings. Its hold repair after
 clock tree synthesis finds 17 endpoints, the inputs of the ``carry_mask`` and
@@ -1554,8 +1539,9 @@ Known limits
   an output, and its second run, which repairs hold to 40 ps, stopped in clock
   tree synthesis when the hold repair reached the flow's buffer limit
   (``RSZ-0060``), because a unit of a few hundred cells gets an allowance of
-  only a few dozen buffers. The reset synchronizer passes on its second
-  attempt with the same margin.
+  only a few dozen buffers. Both runs were of the earlier port constraints,
+  and the unit has not been laid out with the current ones. The reset
+  synchronizer passes with the current constraints and the flow's own repair.
 * These modules are in no passing layout: ``czf_top``, ``czf_core``,
   ``czf_core_dp``, ``czf_output``, ``czf_dispatch``, ``czf_rx_framer``,
   ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``, ``czf_tx_short_encoder``
@@ -1593,17 +1579,22 @@ Known limits
   whole ``czf_output`` (``make pnr-czf_output``, 43,776 cells after
   synthesis, past the size of a layout here) and ``czf_funnel_stage`` are set
   up and have not been laid out either.
-* ``port_clk`` carries 230 ps of source latency at both corners, the insertion
-  delay of ``czf_core_ctrl`` at ``WC`` as clock tree synthesis estimates it.
-  The routed clock trees are faster (103 to 131 ps at ``BC`` in
-  ``czf_core_ctrl``), so at ``BC`` the output hold checks are about 100 ps
-  stricter, and the input hold checks about 100 ps looser, than a clock tree
-  of the same kind on the far side would make them. This is why most layouts
-  repair hold to a margin and why their outputs carry hold buffers that such a
-  chip would not need.
-* ``czf_regs`` and ``czf_profile`` pass again with ``port_clk``, but the pass
-  of ``czf_qsn_stage`` is still that of the earlier port constraints (delays
-  from the ideal clock), and ``make pnr`` has not been run as a whole.
+* The port delays are counted from one flop of each unit, so the far side of
+  every port is taken to have the unit's own clock tree at each corner. A port
+  check against another flop of the unit is off its budget by up to the skew
+  of the tree (80 ps at ``WC`` in ``czf_profile``), and the far side of a
+  small unit gets that unit's small tree (22 to 23 ps at ``BC`` in
+  ``czf_reset_sync``). A unit with a slow and uneven tree, like the first run
+  of ``czf_dispatch_shell`` (330 to 640 ps at ``WC``), would see port checks
+  up to about 300 ps off their budgets.
+* ``czf_core_ctrl`` and ``czf_qsn_stage`` pass only under earlier port
+  constraints and have not been laid out with the current ones. The pass of
+  ``czf_core_ctrl`` counted the port delays from ``port_clk`` with 230 ps of
+  latency at both corners, so its input hold checks at ``BC`` ran about 100 ps
+  looser than the 50 ps of minimum input delay, and the pass of
+  ``czf_qsn_stage`` counted them from the ideal clock. ``czf_fifo``,
+  ``czf_dispatch_shell`` and ``czf_core_reduced`` were not run again either,
+  and ``make pnr`` has not been run as a whole.
 * ``make test-hunt-group`` compares ``check_errors`` of ``czf_hunt_group`` only
   on a match, because the reference model gives the alignment-word error
   count of matches only.

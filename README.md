@@ -110,13 +110,13 @@ coverage and the design review.
 | Formal proofs | every job passes | 17 of 17 | `make formal` |
 | Formal flow from the dispatcher input, depth 18 | passes | passes | `make formal-chain` |
 | Mutants (deliberate test bugs) | every row killed, proved equivalent or waived (at most two) | 28 of 30 killed, m10 proved equivalent, m01 waived | `make mutants-ci`, `make mutants-prove` |
-| Layout of `czf_regs`, whole, second attempt | routed, no DRC, no negative slack | 13,006 cells, WC +231.7/+92.8 ps, BC +682.6/+17.0 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
-| Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros | routed, no DRC, no negative slack | 23,367 cells, WC +120.0/+74.4 ps, BC +561.9/+18.7 ps, 0 DRC | `make pnr-czf_profile` |
-| Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, earlier port constraints (the run with the virtual port clock did not reach a final layout) | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps, 0 DRC | `make pnr-czf_qsn_stage` |
-| Layout of `czf_core_ctrl`, whole, second attempt | routed, no DRC, no negative slack | 31,101 cells, WC +35.7/+75.7 ps, BC +566.0/+10.2 ps, 0 DRC | `make pnr-czf_core_ctrl` |
+| Layout of `czf_regs`, whole, current port constraints | routed, no DRC, no negative slack | 12,307 cells, WC +249.8/+37.3 ps, BC +691.4/+39.8 ps (setup/hold), 0 DRC | `make pnr-czf_regs` |
+| Layout of `czf_profile`, whole with 16 `fakeregfile_128x64` macros, current port constraints | routed, no DRC, no negative slack | 23,372 cells, WC +91.4/+54.8 ps, BC +573.8/+32.8 ps, 0 DRC | `make pnr-czf_profile` |
+| Layout of `czf_qsn_stage`, one lane of core stage A at Z_MAX 64 between registers, port delays from the ideal clock, not run again with the current port constraints | routed, no DRC, no negative slack | 31,756 cells, WC +402.6/+81.4 ps, BC +1,109.9/+38.9 ps, 0 DRC | `make pnr-czf_qsn_stage` |
+| Layout of `czf_core_ctrl`, whole, virtual port clock of 230 ps at both corners (input hold at BC about 100 ps looser than the 50 ps budget) and a hold margin of 40 ps, not run again with the current port constraints | routed, no DRC, no negative slack | 31,101 cells, WC +35.7/+75.7 ps, BC +566.0/+10.2 ps, 0 DRC | `make pnr-czf_core_ctrl` |
 | Layout of `czf_core_reduced_shell`, core without its datapath, reduced configuration (two lanes, Z_MAX 16), current port constraints | routed, no DRC, no negative slack | 10,760 cells, WC +277.5/+41.8 ps, BC +711.5/+29.1 ps, 0 DRC | `make pnr-czf_core_reduced_shell` |
-| Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers | routed, no DRC, no negative slack | 11,009 cells, WC +281.6/+97.7 ps, BC +1,152.9/+14.8 ps, 0 DRC | `make pnr-czf_cnu_stage` |
-| Layout of `czf_rx_check` with `czf_rx_funnel`, whole | routed, no DRC, no negative slack | 7,349 cells, WC +386.6/+119.6 ps, BC +817.5/+40.2 ps, 0 DRC | `make pnr-czf_rx_check` |
+| Layout of `czf_cnu_stage`, 8 rows of the check-node unit at Z_MAX 64 between registers, current port constraints | routed, no DRC, no negative slack | 10,320 cells, WC +279.1/+25.5 ps, BC +1,151.4/+34.0 ps, 0 DRC | `make pnr-czf_cnu_stage` |
+| Layout of `czf_rx_check` with `czf_rx_funnel`, whole, current port constraints | routed, no DRC, no negative slack | 7,119 cells, WC +369.3/+24.7 ps, BC +925.0/+39.6 ps, 0 DRC | `make pnr-czf_rx_check` |
 | Layout of `czf_rx_align`, whole, current port constraints | routed, no DRC, no negative slack | 8,995 cells, WC +247.2/+21.2 ps, BC +652.4/+30.1 ps, 0 DRC | `make pnr-czf_rx_align` |
 | Layout of `czf_hunt_group`, `czf_hunt` at 8 start positions between registers, current port constraints | routed, no DRC, no negative slack | 10,970 cells, WC +857.2/+37.2 ps, BC +1,409.1/+41.3 ps, 0 DRC | `make pnr-czf_hunt_group` |
 | Layout of `czf_tx_short_plan`, whole, current port constraints | routed, no DRC, no negative slack | 4,292 cells, WC +119.8/+50.2 ps, BC +640.9/+36.4 ps, 0 DRC | `make pnr-czf_tx_short_plan` |
@@ -186,7 +186,7 @@ Each line is a failing test, a missed target or a part not yet built or run.
   needs), and the transmit line width is fixed at 256 bits by the package.
   `czf_fifo`, whole with its default parameters, missed hold at BC by 4.0 ps,
   and its second run stopped when the hold repair reached the flow's buffer
-  limit. `czf_core_sched`, `czf_core_unload` and `czf_core_check` pass only in
+  limit, both under the earlier virtual port clock and not run again. `czf_core_sched`, `czf_core_unload` and `czf_core_check` pass only in
   the reduced configuration, `czf_cnu` only as 8 of its 64 rows and
   `czf_hunt` only as 8 start positions. Neither receive unit can be built
   smaller through its configuration, because both take positions modulo the
@@ -194,25 +194,28 @@ Each line is a failing test, a missed target or a part not yet built or run.
   (`czf_dispatch_shell`, 23,759 cells) stopped on its first run when the hold
   repair of its input registers reached the flow's buffer limit, because its
   die, sized for 9,341 pins, gave a clock tree of 330 to 640 ps against the
-  230 ps of the port clock. Its second run, with the pins on two layer pairs
-  and a quarter of the die, stopped at the same limit with -9.8 ps of hold
-  slack left after 7,076 buffers, so it is listed as a miss. The framer without its correlators, late check and
+  230 ps of the earlier virtual port clock. Its second run, with the pins on
+  two layer pairs and a quarter of the die, stopped at the same limit with
+  -9.8 ps of hold slack left after 7,076 buffers, so it is listed as a miss.
+  Neither it nor the whole reduced core was run again with the current port
+  constraints. The framer without its correlators, late check and
   delivery stage is still 51,209 cells (`czf_rx_framer_pipeline`, not laid
   out).
 - Layout port constraints: the port delays are counted from the clock pin of
   one flop of each unit (`syn/pnr/czf.sdc`), so the far side of every port is
   taken to have a clock tree like the unit's own at each corner. A port check
   against another flop of the unit is off its budget by up to the skew of the
-  tree (up to 57 ps at WC in the layouts run with these constraints), and the
-  far side of a small unit gets that unit's small tree. `czf_reset_sync`,
-  `czf_tx_short_plan`, `czf_rx_align` and `czf_hunt_group` pass with these
-  constraints. `czf_regs`, `czf_profile`, `czf_core_ctrl`,
-  `czf_core_reduced_shell`, `czf_cnu_stage` and `czf_rx_check` have not been
-  laid out with them. Their figures are of a virtual port clock with the WC
-  insertion delay of 230 ps at both corners, under which every input hold
-  check at BC ran about 100 ps looser than the 50 ps minimum input delay, and
-  the pass of `czf_qsn_stage` is of the constraints before that (delays from
-  the ideal clock). `make pnr` has not run as a whole.
+  tree (up to 80 ps at WC, in `czf_profile`), and the far side of a small unit
+  gets that unit's small tree. `czf_reset_sync`, `czf_tx_short_plan`,
+  `czf_rx_check`, `czf_rx_align`, `czf_hunt_group`, `czf_cnu_stage`,
+  `czf_core_reduced_shell`, `czf_regs` and `czf_profile` pass with these
+  constraints, without hold buffers from the flow's repair in all but
+  `czf_rx_align`. `czf_core_ctrl` and `czf_qsn_stage` were not laid out again.
+  The pass of `czf_core_ctrl` is of a virtual port clock with the WC insertion
+  delay of 230 ps at both corners, under which every input hold check at BC
+  ran about 100 ps looser than the 50 ps minimum input delay, and the pass of
+  `czf_qsn_stage` is of port delays from the ideal clock. `make pnr` has not
+  run as a whole.
 - `czf_output` whole (`make pnr-czf_output`, 43,776 cells after the flow's
   synthesis), `czf_output_half` (the output unit with 128-bit lines) and
   `czf_funnel_stage` (one dispatcher lane funnel) are set up and have not
