@@ -33,80 +33,100 @@ the unit is chosen with ``CZF_UNIT``.
        except ``czf_qsn_stage``, ``czf_funnel_stage`` and ``czf_output_half``
        at 25% and 0.45, and ``czf_output`` at 30% and 0.45
    * - Timing repair
-     - The flow's own, with its default buffer limit and no setup margin, and
-       a hold margin of 30 to 60 ps in the units that ``syn/pnr/config.mk``
-       names, each with its reason
+     - The flow's own, with its default buffer limit and no setup or hold
+       margin
    * - Macros
      - ``fakeregfile_128x64`` with a halo of 2 um, empty GDS allowed
    * - Clock
      - ``clk`` at 1875 ps
    * - Ports
      - Input and output delays of 400 ps (maximum) and 50 ps (minimum) on every
-       port except ``clk``, including ``rst_n``, against the virtual clock
-       ``port_clk`` (1875 ps, 230 ps source latency)
+       port except ``clk``, including ``rst_n``, against ``clk`` with the clock
+       pin of the unit's first flop in name order as reference pin
 
 The constraints have no timing exception. The reset is timed like any other
 input, so the recovery and removal checks of the asynchronous resets are part
 of the slacks below.
 
-The port delays stand for the registers on the far side of each port. In a
-chip those registers sit behind a clock tree like the one of the unit, so the
-virtual clock ``port_clk`` carries a source latency of 230 ps, the insertion
-delay that the flow's clock tree gave ``czf_core_ctrl`` at ``WC``. The same
-figure is used for every layout and both corners. With the delays counted from
-the ideal clock instead, every input that ends in a flop needed a chain of
-about ten hold buffers after clock tree synthesis (about a fifth of the cells
-of ``czf_qsn_stage`` and ``czf_core_ctrl``), and every output path lost the
-insertion delay from its 1475 ps.
+The port delays stand for the registers on the far side of each port, which in
+a chip sit behind a clock tree like the one of the unit. They are therefore
+counted from the clock arrival at one flop of the unit (``-reference_pin`` of
+``set_input_delay`` and ``set_output_delay``). Before clock tree synthesis that
+arrival is the ideal clock, so the slacks of the floorplan and placement steps
+count the ports like every other path. From clock tree synthesis on it is the
+insertion delay of that flop at each corner, so the far side of every port
+sees the tree of its own corner. ``syn/pnr/czf.sdc`` picks the flop when the
+flow reads the constraints after synthesis, and the flow writes the pin into
+the SDC of every later step (``1_synth.sdc`` to ``6_final.sdc`` in
+``build/pnr/results/asap7/<unit>/base/``). The RAM macros are not flops to
+OpenSTA, so a unit whose clock pins were all on macros would count its ports
+from the clock port, as a unit without flops does. Every unit laid out here
+has flops.
 
-The clock ``clk`` stays ideal until clock tree synthesis, while ``port_clk``
-has its latency from the start. The slacks of the floorplan and placement
-steps therefore count an input path 230 ps short and an output path 230 ps
-long, and show hold violations of about 140 ps at the outputs that the clock
-tree removes. Only the slacks from clock tree synthesis on compare with the
-final ones.
-
-The clock tree of ``czf_core_ctrl`` from its first attempt with ``port_clk``
-(``make pnr-czf_core_ctrl``) has the insertion delays below at the flops'
-clock pins, for a rising edge. The figures after clock tree synthesis were
-read from ``4_cts.odb`` with the placement parasitics, using
-``report_clock_latency``. The final figures come from the extracted
-parasitics, and ``syn/pnr/corners.tcl`` now keeps them for every layout in
-``6_czf_latency_WC.rpt`` and ``6_czf_latency_BC.rpt``.
+The reference is one sink of the tree, so a port check against another flop
+is stricter or looser than its budget by the difference of their insertion
+delays, which is at most the skew of the tree. An input that feeds a flop
+clocked later than the reference loses that difference from its 50 ps of
+hold, and an output driven from such a flop gains it. The far side is also
+taken to have a tree as fast as the unit's own, which for a small unit is
+faster than that of a large neighbour would be. The trees of the units laid
+out with these constraints are below, from ``6_czf_latency_WC.rpt`` and
+``6_czf_latency_BC.rpt`` (rising edge, extracted parasitics), which
+``syn/pnr/corners.tcl`` keeps for every layout.
 
 .. list-table::
    :header-rows: 1
 
-   * - Step
-     - Corner
-     - Shortest
-     - Longest
-     - Skew
-   * - Clock tree synthesis
-     - ``WC``
-     - 217.0 ps
-     - 276.0 ps
-     - 59.0 ps
-   * - Clock tree synthesis
-     - ``BC``
-     - 140.6 ps
-     - 191.5 ps
-     - 50.9 ps
-   * - Final
-     - ``WC``
-     - 174.0 ps
-     - 213.9 ps
-     - 39.9 ps
-   * - Final
-     - ``BC``
-     - 102.7 ps
-     - 131.4 ps
-     - 28.6 ps
-
-At ``BC`` the virtual clock is therefore 40 to 90 ps later than the unit's own
-flops at clock tree synthesis, and 100 to 130 ps later in the routed layout.
-This tightens hold at the outputs and eases it at the inputs, and the worst
-hold paths at ``BC`` run to output ports.
+   * - Unit
+     - WC shortest
+     - WC longest
+     - BC shortest
+     - BC longest
+   * - ``czf_reset_sync``
+     - 44.4 ps
+     - 47.1 ps
+     - 22.2 ps
+     - 23.2 ps
+   * - ``czf_tx_short_plan``
+     - 112.0 ps
+     - 124.8 ps
+     - 57.2 ps
+     - 64.8 ps
+   * - ``czf_rx_check``
+     - 101.6 ps
+     - 121.8 ps
+     - 49.9 ps
+     - 56.9 ps
+   * - ``czf_rx_align``
+     - 129.1 ps
+     - 186.2 ps
+     - 74.7 ps
+     - 121.8 ps
+   * - ``czf_hunt_group``
+     - 123.0 ps
+     - 145.1 ps
+     - 70.0 ps
+     - 86.6 ps
+   * - ``czf_cnu_stage``
+     - 148.2 ps
+     - 182.0 ps
+     - 83.7 ps
+     - 103.4 ps
+   * - ``czf_core_reduced_shell``
+     - 141.0 ps
+     - 171.1 ps
+     - 78.8 ps
+     - 97.0 ps
+   * - ``czf_regs``
+     - 149.5 ps
+     - 172.9 ps
+     - 83.8 ps
+     - 98.4 ps
+   * - ``czf_profile``
+     - 191.0 ps
+     - 270.9 ps
+     - 112.5 ps
+     - 169.0 ps
 
 RAM macros
 ----------
@@ -205,7 +225,7 @@ beside their other jobs, so a layout here is kept to about 30,000 cells.
        stage (the synthesis step of ``make pnr-czf_rx_framer_pipeline``)
      - None
    * - ``czf_tx``
-     - 3,751 for the short plan, over 30,000 for each other transmit module
+     - 3,618 for the short plan, over 30,000 for each other transmit module
        (see Transmit side)
      - ``czf_tx_short_plan`` whole (``make pnr-czf_tx_short_plan``)
 
@@ -215,8 +235,8 @@ behind it, as ``czf_core_dp`` does around each of its eight rotators.
 ``czf_funnel_stage`` (``syn/pnr/czf_funnel_stage.sv``) puts one
 ``czf_rx_funnel`` between a two-beat window register and a register for the
 lane's block, as ``czf_dispatch`` does for each of its eight lanes. Its window
-is shifted in one LLR per cycle, because under the earlier port constraints
-every input that ended in a flop needed hold buffers. The funnel itself has no
+is shifted in one LLR per cycle, because with the port delays counted from the
+ideal clock every input that ended in a flop needed hold buffers. The funnel itself has no
 flops, so 2,889 of its cells are the registers of the slice.
 
 ``czf_output`` has no submodule other than its FIFO, and its pipeline (read
@@ -246,22 +266,27 @@ rotator of ``czf_qsn_stage``, and its cell area after synthesis (5,173 um2,
 27% of it in flops) is 1.8 times that slice's. It keeps the slice's placement
 density of 0.45, which sets the pin density that the detailed router meets,
 and takes 30% utilization instead of 25%, so that its die is about 1.5 times
-the slice's and not 1.8 times, to hold down the router's memory. It repairs
-hold to 40 ps from its first run, like the other units with wide flop-driven
-outputs. Its synthesis step has run (43,776 cells in a run with two threads),
-and the layout itself has not been started, because the one layout slot of
-the machine was taken by ``czf_qsn_stage`` and other layouts.
+the slice's and not 1.8 times, to hold down the router's memory. Its
+synthesis step has run (43,776 cells in a run with two threads), and the
+layout itself has not been started, because the one layout slot of the
+machine was taken by ``czf_qsn_stage`` and other layouts.
 
 Results
 -------
 
 Slacks are in picoseconds, from the extracted parasitics of the final layout
 with propagated clocks. The cell count is the flow's count of standard cells
-after the final report, buffers and tap cells included. The pass of
-``czf_qsn_stage`` ran under the earlier port constraints, with the port delays
-counted from the ideal clock and no virtual clock. Its run with ``port_clk``
-did not reach a final layout, so its slacks at the ports and its hold buffers
-belong to those constraints.
+after the final report, buffers and tap cells included. Rows marked "current
+constraints" were laid out with the port constraints of Flow settings. The
+other rows are of earlier constraints and were not run again. Most of them
+counted the port delays from a virtual clock ``port_clk`` with a source
+latency of 230 ps at both corners, the insertion delay of ``czf_core_ctrl`` at
+``WC``. Against the faster trees at ``BC`` (about 100 to 130 ps in
+``czf_core_ctrl``) that made every input hold check at ``BC`` about 100 ps
+looser than the 50 ps of minimum input delay, and every output hold check as
+much stricter, which is why those runs repaired hold to a margin of 30 to
+60 ps. The pass of ``czf_qsn_stage`` is of the constraints before that, with
+the port delays counted from the ideal clock.
 
 .. list-table::
    :header-rows: 1
@@ -278,41 +303,30 @@ belong to those constraints.
      - Result
      - Target
    * - ``czf_regs``
-     - Whole, layout configuration, first run with ``port_clk``
-     - 12,458 (9,706 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 12,307 (9,706 after synthesis)
      - 0
-     - 231.1
-     - 94.3
-     - 681.9
-     - -23.2
-     - 0
-     - Fail, hold at ``BC`` on the ``ctrl`` outputs, every net routed
-     - ``make pnr-czf_regs``
-   * - ``czf_regs``
-     - Second attempt, hold repaired to 40 ps
-     - 13,006
-     - 0
-     - 231.7
-     - 92.8
-     - 682.6
-     - 17.0
+     - 249.8
+     - 37.3
+     - 691.4
+     - 39.8
      - 0
      - Pass, every net routed
      - ``make pnr-czf_regs``
    * - ``czf_profile``
-     - Whole, layout configuration, 16 macros
-     - 23,367 (17,720 after synthesis, macros included)
+     - Whole, layout configuration, 16 macros, current constraints
+     - 23,372 (17,720 after synthesis, macros included)
      - 16
-     - 120.0
-     - 74.4
-     - 561.9
-     - 18.7
+     - 91.4
+     - 54.8
+     - 573.8
+     - 32.8
      - 0
      - Pass, every net routed
      - ``make pnr-czf_profile``
    * - ``czf_qsn_stage``
-     - One lane of stage A at ``Z_MAX`` 64, 25% utilization, earlier port
-       constraints
+     - One lane of stage A at ``Z_MAX`` 64, 25% utilization, port delays
+       from the ideal clock
      - 31,756 (26,030 after synthesis)
      - 0
      - 402.6
@@ -357,7 +371,7 @@ belong to those constraints.
      - Pass, every net routed
      - ``make pnr-czf_core_ctrl``
    * - ``czf_output``
-     - Whole, layout configuration, 30% utilization, hold margin of 40 ps
+     - Whole, layout configuration, 30% utilization
      - 43,776 after synthesis, not laid out
      - 0
      - 
@@ -391,71 +405,50 @@ belong to those constraints.
      - Not run
      - ``make pnr-czf_funnel_stage``
    * - ``czf_rx_check``
-     - Whole, layout configuration, first run
-     - 7,170 (6,603 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 7,119 (6,603 after synthesis)
      - 0
-     - 399.1
-     - 88.4
-     - 823.6
-     - -13.6
-     - 0
-     - Fail, hold at ``BC``, every net routed
-     - ``make pnr-czf_rx_check``
-   * - ``czf_rx_check``
-     - Second run, hold repaired to 60 ps
-     - 7,349
-     - 0
-     - 386.6
-     - 119.6
-     - 817.5
-     - 40.2
+     - 369.3
+     - 24.7
+     - 925.0
+     - 39.6
      - 0
      - Pass, every net routed
      - ``make pnr-czf_rx_check``
    * - ``czf_rx_align``
-     - Whole, layout configuration, 4% utilization, first run
-     - 8,991 (3,869 after synthesis)
+     - Whole, layout configuration, 4% utilization, current
+       constraints
+     - 8,995 (3,869 after synthesis)
      - 0
-     - 352.5
-     - 101.4
-     - 691.7
-     - -28.5
-     - 0
-     - Fail, hold at ``BC``, every net routed
-     - ``make pnr-czf_rx_align``
-   * - ``czf_rx_align``
-     - Second run, hold repaired to 60 ps
-     - 10,269
-     - 0
-     - 325.0
-     - 127.0
-     - 672.6
-     - 16.3
+     - 247.2
+     - 21.2
+     - 652.4
+     - 30.1
      - 0
      - Pass, every net routed
      - ``make pnr-czf_rx_align``
    * - ``czf_hunt_group``
-     - ``czf_hunt`` at 8 start positions, layout configuration, hold
-       repaired to 30 ps
-     - 11,027 (10,175 after synthesis)
+     - ``czf_hunt`` at 8 start positions, layout configuration,
+       current constraints
+     - 10,970 (10,175 after synthesis)
      - 0
-     - 860.0
-     - 100.5
-     - 1,295.0
-     - 3.4
+     - 857.2
+     - 37.2
+     - 1,409.1
+     - 41.3
      - 0
      - Pass, every net routed
      - ``make pnr-czf_hunt_group``
    * - ``czf_tx_short_plan``
-     - Whole, layout configuration, hold margin of 40 ps
-     - 5,980 (3,751 after synthesis)
+     - Whole, layout configuration, current constraints
+     - 4,292 (3,618 after synthesis)
      - 0
-     - 41.7
-     - 82.8
-     - 589.2
-     - 26.1
+     - 119.8
+     - 50.2
+     - 640.9
+     - 36.4
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_tx_short_plan``
    * - ``czf_core_reduced``
      - Whole core, reduced configuration, every store in macros, 35%
@@ -485,39 +478,39 @@ belong to those constraints.
        (``DPL-0036``)
      - ``make pnr-czf_core_reduced``
    * - ``czf_core_reduced_shell``
-     - Core without its datapath, reduced configuration, hold margin of
-       40 ps
-     - 11,392 (9,760 after synthesis)
+     - Core without its datapath, reduced configuration, current
+       constraints
+     - 10,760 (9,760 after synthesis)
      - 0
-     - 269.2
-     - 84.3
-     - 703.3
-     - 13.6
+     - 277.5
+     - 41.8
+     - 711.5
+     - 29.1
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_core_reduced_shell``
    * - ``czf_cnu_stage``
      - 8 rows of the check-node unit, layout configuration, 25% utilization,
-       hold margin of 40 ps
-     - 11,009 (9,210 after synthesis)
+       current constraints
+     - 10,320 (9,210 after synthesis)
      - 0
-     - 281.6
-     - 97.7
-     - 1,152.9
-     - 14.8
+     - 279.1
+     - 25.5
+     - 1,151.4
+     - 34.0
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_cnu_stage``
    * - ``czf_reset_sync``
-     - Whole, default two stages, hold margin of 40 ps
-     - 96
+     - Whole, default two stages, current constraints
+     - 82 (5 after synthesis)
      - 0
-     - 1,206.2
-     - 90.6
-     - 1,265.7
-     - 42.5
+     - 1,338.8
+     - 36.3
+     - 1,413.4
+     - 33.8
      - 0
-     - Pass on the second attempt, every net routed
+     - Pass, every net routed
      - ``make pnr-czf_reset_sync``
    * - ``czf_dispatch_shell``
      - ``czf_dispatch`` without its lane funnels, layout configuration, 6%
@@ -584,38 +577,24 @@ belong to those constraints.
 Register and profile units
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The first run of ``czf_regs`` with ``port_clk`` routed every net without a
-router violation and met setup at both corners, but missed hold at ``BC`` by
-23.2 ps at the output ``ctrl[62]``, which comes straight from its register.
-The hold repair had added 46 buffers after clock tree synthesis and 107 after
-global routing, which ended at -0.1 ps, and the routed clock tree reaches the
-flops after 82.8 to 97.7 ps at ``BC`` (rising edge). The worst setup path at
-``WC`` runs from ``paddr[10]`` to ``prdata[17]`` through the read decode,
-between the two port delays. Global routing used 10.9% of the routing
-resources without overflow. The detailed router took six iterations (2,348,
-143, 55, 1, 1 and 0 violations) and 50 minutes, with a peak of 4.3 GB, and
-the whole run took 60 minutes.
+``czf_regs`` passes with the shared flow settings and the current
+constraints. The flow's repair finds no hold violation after clock tree
+synthesis or global routing, so it has no hold buffers. The worst setup
+path at ``WC`` runs from ``paddr[10]`` to ``prdata[20]`` through the read
+decode, between the two port delays, and the worst hold path at both corners
+from a ``cw_event`` input to its register in the statistics block. Global
+routing used 10.8% of the routing resources without overflow. The run went in
+two steps, to global routing (13 minutes) and from there to the end
+(42 minutes). The detailed router took six iterations (2,433, 157, 60, 1, 1
+and 0 violations) and 39 minutes, with a peak of 4.1 GB, on a machine shared
+with other jobs. The second step and the router's time include about a
+minute in which the router was held stopped to keep the machine's memory free
+for other layouts.
 
-The second attempt repairs hold to a margin of 40 ps (``syn/pnr/config.mk``)
-and starts from the placement of the first. Its hold repair adds 598 buffers
-after clock tree synthesis for 169 endpoints below the margin, and 103 after
-global routing for 96. Global routing ends with 13,006 cells, 224.3 ps of
-setup slack and 40.1 ps of hold slack, at 11.0% of the routing resources. The
-layout passes with ``WC`` +231.7/+92.8 ps and ``BC`` +682.6/+17.0 ps
-(setup/hold), so the margin again lost about 23 ps between global routing and
-the extracted parasitics. The worst hold path at ``BC`` runs from the
-``ctrl[103]`` register to its output, and the worst setup path at ``WC`` from
-``paddr[11]`` to ``prdata[17]``. The detailed router took six iterations
-(2,389, 188, 100, 5, 5 and 0 violations) and 24 minutes, with a peak of
-6.3 GB, and the run from clock tree synthesis on took 33 minutes. The
-machine's out-of-memory handler had stopped this router twice before, at about
-4.4 GB while other jobs held the rest of the memory, and each time it was
-started again from global routing.
-
-The run of ``czf_profile`` with ``port_clk`` keeps the shared floorplan and
-the flow's own hold repair, and it passes on its first attempt. Its figures
-are below, as the flow reports them over both corners, with the final slacks
-of each corner from the check.
+``czf_profile`` keeps the shared floorplan and the flow's own hold repair, and
+it passes with the current constraints. Its figures are below, as the flow
+reports them over both corners, with the final slacks of each corner from the
+check.
 
 .. list-table::
    :header-rows: 1
@@ -624,51 +603,52 @@ of each corner from the check.
      - Cells
      - Setup slack
      - Hold slack
-   * - Floorplan (ideal clocks)
+   * - Floorplan (ideal clock)
      - 21,354
      - 344.6
-     - -140.2
-   * - Detailed placement (ideal clocks)
-     - 23,082
-     - 112.4
-     - -124.8
+     - 0.0
+   * - Detailed placement (ideal clock)
+     - 23,107
+     - 155.6
+     - 22.9
    * - Clock tree synthesis
-     - 23,367
-     - 148.5
-     - 5.1
+     - 23,372
+     - 154.6
+     - 31.1
    * - Global routing, after the flow's repair
-     - 23,367
-     - 120.1
-     - 36.0
+     - 23,372
+     - 103.4
+     - 28.3
    * - Final, ``WC``
-     - 23,367
-     - 120.0
-     - 74.4
+     - 23,372
+     - 91.4
+     - 54.8
    * - Final, ``BC``
-     - 23,367
-     - 561.9
-     - 18.7
+     - 23,372
+     - 573.8
+     - 32.8
 
-The hold repair of clock tree synthesis finds 76 endpoints with hold
-violations and adds 24 buffers, and with the parasitics of global routing no
-hold violation is left. Global routing used 11.8% of the routing resources
-without overflow. The routed clock tree reaches the flops after 111.9 to
-167.4 ps at ``BC`` (rising edge). The worst setup path at ``WC`` runs from the
-input ``prof_req[45]`` to the output ``prof_rsp[4]`` between the two port
-delays, and the worst hold path at ``BC`` from the ``u_switch.tx_hdr[144]``
-register to its output. The macro placement took 12 minutes. The detailed
-router took five iterations (6,214, 658, 484, 4 and 0 violations) and 76
-minutes, with a peak of 9.1 GB, and the whole run took 110 minutes on a
-machine shared with other jobs. The two earlier runs, under the earlier port
-constraints, also passed.
+The flow's repair finds no hold violation after clock tree synthesis or
+global routing, so the unit has no hold buffers. Global routing used 11.8% of
+the routing resources without overflow. The routed clock tree reaches the
+flops after 191.0 to 270.9 ps at ``WC`` and 112.5 to 169.0 ps at ``BC``
+(rising edge), the largest skew of the units laid out here, because the 16
+macros spread the flops over the die. The worst setup path at ``WC`` runs from
+the input ``prof_req[45]`` to the output ``prof_rsp[23]`` between the two port
+delays, and the worst hold path at ``BC`` from ``u_switch.first_read`` to
+``u_switch.tag_first``. The macro placement took 3 minutes. The detailed router
+took five iterations (5,870, 769, 519, 10 and 0 violations) and 85 minutes,
+with a peak of 8.9 GB, and the whole run took 114 minutes on a machine shared
+with other jobs. Both figures include 4 minutes in which the router was held
+stopped to keep the machine's memory free for another layout.
 
 Stage A slice
 ~~~~~~~~~~~~~
 
-Both runs of ``czf_qsn_stage`` used the earlier port constraints, so its hold
-buffers below come from inputs counted against the ideal clock. The first run
-of ``czf_qsn_stage`` used the shared floorplan (40% and 0.60) and
-was stopped after the first iteration of the detailed router with 15,021
+``czf_qsn_stage`` has not been laid out with the current port constraints.
+Its first two runs counted the port delays from the ideal clock, so their hold
+buffers come from inputs counted against that clock. The first run used the
+shared floorplan (40% and 0.60) and was stopped after the first iteration of the detailed router with 15,021
 violations left. The second run uses 25% utilization and a placement density
 of 0.45. Its figures before detailed routing are below, as the flow reports
 them over both corners.
@@ -752,8 +732,9 @@ leave the machine to CI. This run therefore has no final figures.
 Core control
 ~~~~~~~~~~~~
 
-Two earlier runs of ``czf_core_ctrl`` used the earlier port constraints. The
-first stopped in clock tree synthesis, when its hold repair reached the flow's
+``czf_core_ctrl`` has not been laid out with the current port constraints, so
+every run below is of earlier ones. The first two runs counted the port
+delays from the ideal clock. The first stopped in clock tree synthesis, when its hold repair reached the flow's
 limit of 6,146 buffers with -75.8 ps left (``RSZ-0060``). It had started from
 1,820 violating endpoints, mostly the row registers (``layer_word``,
 ``layer_shift``, ``layer_edge``) behind their input ports. The second raised
@@ -826,10 +807,9 @@ runs from the input ``changed_word[9]`` to the output ``c_write[7]`` with
 30.7 ps, and the worst setup slack at ``BC`` is 559.8 ps.
 
 The second attempt repairs hold to a margin of 40 ps in clock tree synthesis
-and global routing (``HOLD_SLACK_MARGIN``, set for this unit in
-``syn/pnr/config.mk``), which covers the 27 ps that the outputs lost after
-global routing. It starts from the placement of the first attempt, and its
-figures are below.
+and global routing (the flow's ``HOLD_SLACK_MARGIN``), which covers the 27 ps
+that the outputs lost after global routing. It starts from the placement of
+the first attempt, and its figures are below.
 
 .. list-table::
    :header-rows: 1
@@ -961,8 +941,9 @@ The only submodules of the datapath besides its stores are the rotators, which
 ``czf_qsn_stage`` covers, and the check-node unit, so the rest of it cannot be
 laid out on its own.
 
-The whole core starts at 35% utilization and a placement density of 0.45, with
-the hold margin of 40 ps that the shell needed. Utilization counts the macro
+The whole core starts at 35% utilization and a placement density of 0.45. Its
+two runs, under the earlier port constraints, repaired hold to a margin of
+40 ps, as the shell then needed. Utilization counts the macro
 area, which is about two thirds of the area after synthesis (7,983 of
 11,800 um2), so its standard cells see about 20% of the core outside the 2 um
 macro halos, near the 25% of the stage A slice.
@@ -1026,35 +1007,25 @@ The shell uses the shared floorplan. Its ports towards the datapath take the
 shared port constraints in place of the paths through the datapath, so its
 slacks say nothing about the paths that cross between the two.
 
-The first run of the shell routed every net without a router violation, but
-ended with -22.4 ps of hold slack at ``BC`` on the output ``res[9]`` (10,949
-cells, 267.2 and 57.0 ps at ``WC``, 704.3 and -22.4 ps at ``BC``). The flow's
-repair, which covers both corners, had left 0.1 ps on that path after global
-routing, and the extracted parasitics took the rest. Paths from a flop to an
-output are the tightest hold checks at ``BC``, because the virtual clock of the
-port constraints keeps its 230 ps there while the clock tree of the shell has
-about 85 ps at ``BC`` and 155 ps at ``WC``. The second run repeats clock tree
-synthesis and routing on the same placement with a hold margin of 40 ps for
-the repair (``syn/pnr/config.mk``). Clock tree synthesis then adds 577 hold
-buffers in place of 111, and the layout passes. Its worst setup path at ``WC``
-runs from the input ``c_word[1]`` to the output ``issue_rotation[3]`` through
-the rotation of stage I, and its worst hold path at ``BC`` from
-``u_ctrl.layer_shift[26]`` to the output ``issue_shift[6]``. Global routing
-ends without overflow at 11.0% of the routing resources. The detailed router
-took four iterations (2,436, 186, 79 and 0 violations) and 12.5 minutes, and its
-memory peaked at 4.0 GB.
+The shell passes with the current constraints and the flow's own repair, which
+finds no hold violation after clock tree synthesis or global routing, so it
+has no hold buffers. Its worst setup path at ``WC`` runs from the input
+``c_word[1]`` to the output ``issue_rotation[3]`` through the rotation of
+stage I, and its worst hold path at ``BC`` from ``u_ctrl.tag_a[0]`` to
+``u_ctrl.tag_b1[0]``. Global routing ends without overflow at 10.8% of the
+routing resources. The detailed router took five iterations (2,571, 213, 106,
+1 and 0 violations) and 33 minutes, with a peak of 4.0 GB, and the whole run
+took 47 minutes on a machine shared with other jobs.
 
-The first run of ``czf_cnu_stage`` was stopped in detailed routing, because
-global routing had ended with -0.3 ps of hold slack after the flow's repair,
-the case that had failed the shell. The second run repeats clock tree synthesis
-and routing on the same placement with the same margin of 40 ps and passes.
-Clock tree synthesis adds 512 hold buffers and global routing 177, and global
-routing ends without overflow at 8.5% of the routing resources. The worst setup
-path at ``WC`` runs from the ``index[22]`` register to its output port, and the
-worst hold path at ``BC`` from the ``min2[9]`` register to its output port, so
-the worst figures of the slice are those of its port constraints. The detailed
-router took five iterations (2,604, 242, 109, 3 and 0 violations) and 11.3
-minutes, and its memory peaked at 4.7 GB.
+``czf_cnu_stage`` passes with the floorplan of the stage A slice, the current
+constraints and the flow's own repair, which finds no hold violation after
+clock tree synthesis or global routing, so it has no hold buffers. Global
+routing ends without overflow at 8.5% of the routing resources. The worst
+setup path at ``WC`` runs from ``u_cnu.b2_pair[1][141]`` to
+``u_cnu.run_state[130]`` inside the check-node unit, and the worst hold path at
+``BC`` from ``first_b1`` to ``u_cnu.b2_first``. The detailed router took four
+iterations (2,619, 250, 87 and 0 violations) and 32 minutes, with a peak of
+4.6 GB, and the whole run took 49 minutes on a machine shared with other jobs.
 
 Receive parts
 ~~~~~~~~~~~~~
@@ -1133,55 +1104,40 @@ beat in and out and the two pin masks). The pin placer puts a pin on every
 second track of ``M4`` and ``M5``, about ten per micrometre of edge, so its
 core is sized for the pins at 4% utilization with a placement density of 0.30.
 
-``czf_hunt_group`` passed on its first run, at 30% utilization and a
-placement density of 0.50, with the hold margin of 30 ps that the first run of
-``czf_rx_check`` called for. Its worst setup path at
-``WC`` runs from the mask register ``aw_mask_q[51]`` into a chunk count of the
-correlators, and its worst hold path at ``BC`` from the ``check_errors[7]``
-register to its output. The hold repair added 57 buffers, 39 in clock tree
-synthesis and 18 after global routing, which ended with a worst hold slack of
-30.4 ps.
-Global routing used 8.6% of the routing resources without overflow. The
-detailed router took four iterations (1,741, 164, 64 and 0 violations) and
-13 minutes, with a peak of 4.5 GB, and the whole run 20 minutes.
+``czf_hunt_group`` passes at 30% utilization and a placement density of 0.50.
+The flow's repair finds no hold violation after clock tree synthesis or global
+routing, so the unit has no hold buffers. Its worst setup path at ``WC`` runs
+from the mask register ``aw_mask_q[51]`` into a chunk count of the
+correlators, and its worst hold path at both corners from the input
+``aw_word[117]`` to its register. Global routing used 8.6% of the routing
+resources without overflow. The detailed router took five iterations (1,695,
+136, 75, 1 and 0 violations) and 17 minutes, with a peak of 4.8 GB, and the
+whole run took 29 minutes on a machine shared with other jobs.
 
-The first runs of ``czf_rx_check`` and ``czf_rx_align`` routed every net
-without a router violation and met setup at both corners, but failed hold at
-``BC`` on an output driven by a flop (``errors[6]`` at -13.6 ps and
-``superframe`` at -28.5 ps). The port delays in ``syn/pnr/czf.sdc`` are counted
-from a virtual clock with the 230 ps insertion delay of the clock tree at
-``WC``, which is about 180 ps more than the tree has at ``BC``, so every such
-output needs hold buffers at ``BC``. The flow's repair met hold after global
-routing (worst 5.5 ps and 2.4 ps), and detailed routing took that away. The
-second runs start again from clock tree synthesis and repair hold to a margin
-of 60 ps (``HOLD_SLACK_MARGIN`` in ``syn/pnr/config.mk``).
+``czf_rx_check`` passes with the shared flow settings. The flow's repair finds
+no hold violation after clock tree synthesis or global routing, so it has no
+hold buffers. Its worst setup path at ``WC`` runs from the input ``offset[1]``
+through the funnel to the ``mismatch[83]`` register, and its worst hold path
+at both corners is the removal check from ``rst_n`` to ``busy[1]``. Global
+routing used 16.0% of the routing resources without overflow. The detailed
+router took five iterations (2,576, 327, 217, 1 and 0 violations) and
+37 minutes, with a peak of 2.9 GB, and the whole run took 47 minutes on a
+machine shared with other jobs.
 
-The detailed router of the first ``czf_rx_check`` run took four iterations
-(2,255, 228, 141 and 0 violations) and 20 minutes, with a peak of 2.9 GB. That
-of ``czf_rx_align`` took seven iterations (1,151, 106, 75, 7, 4, 4 and 0) and
-16 minutes, with a peak of 6.5 GB on its large die. The flow adds 1,496 tap
-and end cells to that die, 3,405 input and output buffers and 140 buffers on
-long nets, which with the clock tree and the hold buffers takes it from 3,869
-cells to 8,991.
-
-The second run of ``czf_rx_check`` passed. Its hold repair added 30 buffers,
-6 in clock tree synthesis and 24 after global routing, which ended with a worst
-hold slack of 61.2 ps and 15.9% of the routing resources in use. Its worst
-setup path at ``WC`` runs from the input ``offset[1]`` through the funnel to
-``mismatch[68]``, and its worst hold path at ``BC`` from ``busy[2]`` to the
-``done`` output. The detailed router took seven iterations (2,268, 215, 139,
-8, 3, 3 and 0 violations) and 14 minutes, with a peak of 6.3 GB, and the run
-from clock tree synthesis on took 16 minutes.
-
-The second run of ``czf_rx_align`` passed. For the margin of 60 ps its hold
-repair found 587 endpoints below the margin after clock tree synthesis and
-added 1,296 buffers, 641 there and 655 after global routing, which ended with a
-worst hold slack of 59.6 ps and 10.9% of the routing resources in use. Its
-worst setup path at ``WC`` runs from the input ``current_deliver`` to
-``out_beat[500]`` between the two port delays, and its worst hold path at
-``BC`` from ``carry_word[121]`` to ``out_beat[629]``. The detailed router took
-four iterations (1,185, 135, 55 and 0 violations) and 11 minutes, with a peak
-of 6.6 GB, and the run from clock tree synthesis on took 15 minutes.
+``czf_rx_align`` passes with the shared flow settings. Its hold repair after
+clock tree synthesis finds 17 endpoints, the inputs of the ``carry_mask`` and
+``carry_word`` registers with up to -8.7 ps, and adds 17 buffers. These flops
+are clocked later than the reference flop, by up to the skew of 47 ps at
+``BC``, and with their own hold time that takes more than the 50 ps of
+minimum input delay. Global routing ends with 24.9 ps of hold slack at 10.9%
+of the routing resources, without overflow. The worst setup path at ``WC``
+runs from the input ``current_valid`` to ``out_beat[846]`` between the two
+port delays, and the worst hold path at both corners is the removal check from
+``rst_n`` to ``carry_mask[61]``. The flow adds 1,496 tap and end cells to the
+large die and 3,405 input and output buffers, which with the clock tree take
+it from 3,869 cells to 8,995. The detailed router took four iterations (1,318,
+189, 80 and 0 violations) and 30 minutes, with a peak of 7.0 GB, and the whole
+run took 44 minutes on a machine shared with other jobs.
 
 Receive shells
 ~~~~~~~~~~~~~~
@@ -1220,9 +1176,9 @@ the cut from Yosys and about eight minutes of build.
 ``make pnr-czf_dispatch_shell`` and 9,341 port bits: the beat in, the window
 out, the eight lane offsets out, the eight lane blocks in and the writes out.
 Its core is sized for the pins like that of ``czf_rx_align``, at 6%
-utilization with a placement density of 0.40, and it repairs hold to 40 ps
-from its first run, because its window and write registers drive about 5,000
-output bits.
+utilization with a placement density of 0.40. Both of its runs, under the
+earlier port constraints, repaired hold to 40 ps, because its window and write
+registers drive about 5,000 output bits.
 
 The first run used a core of 60,954 um2 at 6% utilization, with the pins in
 9,341 of the 10,400 slots on ``M4`` and ``M5``. It ended detailed placement
@@ -1347,7 +1303,7 @@ enough for a layout, at any configuration the RTL allows.
      - Layout
    * - ``czf_tx_short_plan``
      - Layout
-     - 3,751
+     - 3,618
      - Whole (``make pnr-czf_tx_short_plan``)
    * - ``czf_tx_framer``
      - Layout
@@ -1529,12 +1485,9 @@ The encoder's rotator and row loops pass slang's default unroll limit of
 4,000, so ``syn/pnr/config.mk`` raises it for ``czf_encoder``,
 ``czf_encoder_reduced`` and ``czf_tx``.
 
-The first layout of ``czf_tx_short_plan`` used the shared floorplan and flow
-settings. Every net was routed and the detailed router ended without a
-violation after six iterations (982, 101, 62, 1, 1 and 0), but the hold slack
-at ``BC`` was -15.4 ps, so the unit failed the check. Its figures are below,
-as the flow reports them over both corners, with the final slacks of each
-corner from the check.
+``czf_tx_short_plan`` is laid out with the shared floorplan and flow settings,
+and it passes. Its figures are below, as the flow reports them over both
+corners, with the final slacks of each corner from the check.
 
 .. list-table::
    :header-rows: 1
@@ -1543,85 +1496,40 @@ corner from the check.
      - Cells
      - Setup slack
      - Hold slack
-   * - Floorplan (ideal clocks)
-     - 4,048
-     - 82.8
-     - -141.5
-   * - Detailed placement (ideal clocks)
-     - 4,470
-     - 4.4
-     - -120.8
+   * - Floorplan (ideal clock)
+     - 3,926
+     - 288.8
+     - 21.8
+   * - Detailed placement (ideal clock)
+     - 4,267
+     - 111.1
+     - 37.5
    * - Clock tree synthesis
-     - 5,097
-     - 68.6
-     - 0.0
+     - 4,292
+     - 113.1
+     - 37.7
    * - Global routing, after the flow's repair
-     - 5,097
-     - 38.8
-     - 0.7
+     - 4,292
+     - 91.5
+     - 38.3
    * - Final, ``WC``
-     - 5,097
-     - 68.7
-     - 80.7
+     - 4,292
+     - 119.8
+     - 50.2
    * - Final, ``BC``
-     - 5,097
-     - 608.7
-     - -15.4
+     - 4,292
+     - 640.9
+     - 36.4
 
-The hold repair after clock tree synthesis starts from 206 violating endpoints
-and clears them with 596 buffers. Every endpoint named in its log is an output
-(``plan``, ``hi``, ``next_base`` and ``short_cw``). The outputs need them
-because the port delays are counted from a virtual clock with 230 ps of
-insertion delay, while this small unit's own clock tree has about 60 ps at
-``BC``, so a path from a flop to an output must take at least 180 ps there.
-The failing path at ``BC`` runs from ``place_q[293]`` to ``plan[164]`` and
-arrives at 164.6 ps. The repair had brought the hold slack to zero with the
-parasitics of placement, and global routing left 0.7 ps, which the parasitics
-of the routed wires took away. The worst setup path at ``WC`` runs from the
-input ``cw[1]`` to ``plan[130]`` through the plan's selection, between the two
-port delays. Global routing used 12.8% of the routing resources without
-overflow, and the whole run took 12 minutes.
-
-The second attempt keeps a hold margin of 40 ps in the flow's repair for this
-unit (``syn/pnr/config.mk``), and it passes. Its figures are below.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Step
-     - Cells
-     - Setup slack
-     - Hold slack
-   * - Detailed placement (ideal clocks)
-     - 4,470
-     - 4.4
-     - -120.8
-   * - Clock tree synthesis
-     - 5,972
-     - 16.0
-     - 25.3
-   * - Global routing, after the flow's repair
-     - 5,980
-     - 15.8
-     - 40.4
-   * - Final, ``WC``
-     - 5,980
-     - 41.7
-     - 82.8
-   * - Final, ``BC``
-     - 5,980
-     - 589.2
-     - 26.1
-
-The hold repair after clock tree synthesis starts from 240 endpoints below the
-margin and stops at 25.3 ps with a warning that it cannot reach the margin
-everywhere (``RSZ-0064``). The repair after global routing adds eight more
-buffers. The detailed router took six iterations (1,096, 112, 51, 1, 1 and 0
-violations) and 6 minutes, with a peak of 3.8 GB, and the whole run took 10
-minutes. The worst setup path at ``WC`` runs from the input ``cw[0]`` to
-``plan[130]``, and the worst hold path at ``BC`` from ``place_q[139]`` to the
-output ``plan[154]``. The hold buffers cost the setup slack of the paths from
-input to output, from 68.7 ps in the first attempt to 41.7 ps.
+The flow's repair finds no hold violation after clock tree synthesis or
+global routing, so the unit has no hold buffers. The routed clock tree
+reaches the flops after 112.0 to 124.8 ps at ``WC`` and 57.2 to 64.8 ps at
+``BC``. The worst setup path at ``WC`` runs from the input ``cw[0]`` to the
+output ``plan[130]`` through the plan's selection, between the two port
+delays, and the worst hold path at ``BC`` runs from ``place_q[7]`` back to its
+own input. The detailed router took six iterations (886, 104, 46, 4, 4 and 0
+violations) and 12 minutes, with a peak of 3.6 GB, and the whole run took
+25 minutes on a machine shared with other jobs.
 
 Known limits
 ------------
@@ -1631,8 +1539,9 @@ Known limits
   an output, and its second run, which repairs hold to 40 ps, stopped in clock
   tree synthesis when the hold repair reached the flow's buffer limit
   (``RSZ-0060``), because a unit of a few hundred cells gets an allowance of
-  only a few dozen buffers. The reset synchronizer passes on its second
-  attempt with the same margin.
+  only a few dozen buffers. Both runs were of the earlier port constraints,
+  and the unit has not been laid out with the current ones. The reset
+  synchronizer passes with the current constraints and the flow's own repair.
 * These modules are in no passing layout: ``czf_top``, ``czf_core``,
   ``czf_core_dp``, ``czf_output``, ``czf_dispatch``, ``czf_rx_framer``,
   ``czf_tx``, ``czf_tx_framer``, ``czf_encoder``, ``czf_tx_short_encoder``
@@ -1670,17 +1579,22 @@ Known limits
   whole ``czf_output`` (``make pnr-czf_output``, 43,776 cells after
   synthesis, past the size of a layout here) and ``czf_funnel_stage`` are set
   up and have not been laid out either.
-* ``port_clk`` carries 230 ps of source latency at both corners, the insertion
-  delay of ``czf_core_ctrl`` at ``WC`` as clock tree synthesis estimates it.
-  The routed clock trees are faster (103 to 131 ps at ``BC`` in
-  ``czf_core_ctrl``), so at ``BC`` the output hold checks are about 100 ps
-  stricter, and the input hold checks about 100 ps looser, than a clock tree
-  of the same kind on the far side would make them. This is why most layouts
-  repair hold to a margin and why their outputs carry hold buffers that such a
-  chip would not need.
-* ``czf_regs`` and ``czf_profile`` pass again with ``port_clk``, but the pass
-  of ``czf_qsn_stage`` is still that of the earlier port constraints (delays
-  from the ideal clock), and ``make pnr`` has not been run as a whole.
+* The port delays are counted from one flop of each unit, so the far side of
+  every port is taken to have the unit's own clock tree at each corner. A port
+  check against another flop of the unit is off its budget by up to the skew
+  of the tree (80 ps at ``WC`` in ``czf_profile``), and the far side of a
+  small unit gets that unit's small tree (22 to 23 ps at ``BC`` in
+  ``czf_reset_sync``). A unit with a slow and uneven tree, like the first run
+  of ``czf_dispatch_shell`` (330 to 640 ps at ``WC``), would see port checks
+  up to about 300 ps off their budgets.
+* ``czf_core_ctrl`` and ``czf_qsn_stage`` pass only under earlier port
+  constraints and have not been laid out with the current ones. The pass of
+  ``czf_core_ctrl`` counted the port delays from ``port_clk`` with 230 ps of
+  latency at both corners, so its input hold checks at ``BC`` ran about 100 ps
+  looser than the 50 ps of minimum input delay, and the pass of
+  ``czf_qsn_stage`` counted them from the ideal clock. ``czf_fifo``,
+  ``czf_dispatch_shell`` and ``czf_core_reduced`` were not run again either,
+  and ``make pnr`` has not been run as a whole.
 * ``make test-hunt-group`` compares ``check_errors`` of ``czf_hunt_group`` only
   on a match, because the reference model gives the alignment-word error
   count of matches only.
