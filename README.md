@@ -105,8 +105,8 @@ coverage and the design review.
 | Transmit line against the model with payload gaps and line stalls, Z = 17 and n = 306, and stops with a slow payload source | bit for bit, idle after every stop | passes (`n306_gaps`, `slow_source_stops`) | `make test-tx` |
 | Receive input rate in lock, framer and dispatcher with stand-in cores that take a codeword within a few cycles, Z = 32 (nb = 24), 60 (nb = 13), 64 (nb = 16), 100 (nb = 20) and 128 (nb = 16), from lock to the 400th codeword | every cycle | 1.000 line beats per cycle | `make test-framer` |
 | Receive input rate in lock at the top level, six cores, clean input, Z = 64 (nb = 32) and 128 (nb = 16), from the lock superframe to the end of 40 superframes | every cycle | 1.000 beats per cycle | `make test-top` |
-| Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (629 of 629, 12 excluded with reasons) | `make coverage` |
-| Branch coverage of `rtl/` | at least 90% | 99.70% (1,013 of 1,016, 4 excluded with reasons) | `make coverage` |
+| Line coverage of `rtl/` over every suite of `make test` | at least 90% | 100.00% (626 of 626, 12 excluded with reasons) | `make coverage` |
+| Branch coverage of `rtl/` | at least 90% | 99.70% (1,005 of 1,008, 4 excluded with reasons) | `make coverage` |
 | Named cover points of the test plan | every point hit | 183 of 183 | `make coverage` |
 | Formal proofs | every job passes | 17 of 17 | `make formal` |
 | Formal flow from the dispatcher input, depth 18 | passes | passes | `make formal-chain` |
@@ -230,7 +230,10 @@ Each line is a failing test, a missed target or a part not yet built or run.
   `czf_core` has not been synthesized again since the Q buffer change, so
   neither has run the reset check or its group. `czf_tx`, `czf_rx_framer` and
   `czf_core` are synthesized with the flow's `SYNTH_HIERARCHICAL`, so their
-  netlists are not optimized across their kept submodules. The `control` and
+  netlists are not optimized across their kept submodules. The
+  `czf_rx_framer` netlist is of this RTL (`make gate-reset-czf_rx_framer`,
+  `make gate-units-receive`), and the other passing netlists are of RTL that
+  has not changed since their runs. The `control` and
   `dispatch` groups passed before the cells were written out as statements
   for Verilator and have not been built again that way. The top is never
   simulated as one netlist, because one core alone is about a million cells.
@@ -303,10 +306,13 @@ Each line is a failing test, a missed target or a part not yet built or run.
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
 - CI time: `.ci/run` on a clean clone of this tree, with an empty compiler
-  cache and an empty HOME, took 1,000 s on this 8-core machine with no layout
-  beside it. That meets the aim of half an hour but not the ten minutes that
-  CI aims at. `make test-top-long` (about 19 minutes) runs outside CI, and
-  it has not been run since the receive framer's change for a hold out of
-  lock, so its figures in Measured results come from the RTL before it.
+  cache and an empty HOME, took 2,197 s on this 8-core machine while layouts
+  and a gate-level run shared it (1,000 s alone on the tree before the
+  boundary and hold changes). That misses the ten minutes that CI aims at,
+  and alone it meets the aim of half an hour. `make test-top-long` (about 19
+  minutes) runs outside CI, and it has not been run since the receive
+  framer's change for a hold out of lock, nor since the transmit boundary
+  and `rx_held` changes, so its figures in Measured results come from the
+  RTL before them.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
