@@ -307,9 +307,9 @@ Each line is a failing test, a missed target or a part not yet built or run.
   assertion in the first two power-up cycles and says how many it saw.
 - CI time: `.ci/run` on a clean clone of this tree, with an empty compiler
   cache and an empty HOME, took 2,197 s on this 8-core machine while layouts
-  and a gate-level run shared it (1,000 s alone on the tree before the
-  boundary and hold changes). That misses the ten minutes that CI aims at,
-  and alone it meets the aim of half an hour. `make test-top-long` (about 19
+  and a gate-level run shared it. The tree before the transmit boundary and
+  `rx_held` changes took 1,000 s with the machine to itself, and this tree
+  has not been timed alone. Both miss the ten minutes that CI aims at. `make test-top-long` (about 19
   minutes) runs outside CI, and it has not been run since the receive
   framer's change for a hold out of lock, nor since the transmit boundary
   and `rx_held` changes, so its figures in Measured results come from the
