@@ -186,10 +186,10 @@ included, on the coverage builds.
      - Measured
    * - Line coverage of ``rtl/``
      - at least 90%
-     - 100.00% (629 of 629, 12 excluded)
+     - 100.00% (626 of 626, 12 excluded)
    * - Branch coverage of ``rtl/``
      - at least 90%
-     - 99.70% (1,013 of 1,016, 4 excluded)
+     - 99.70% (1,005 of 1,008, 4 excluded)
    * - Named cover points hit
      - all 183
      - 183
