@@ -310,9 +310,6 @@ Each line is a failing test, a missed target or a part not yet built or run.
   and a gate-level run shared it. The tree before the transmit boundary and
   `rx_held` changes took 1,000 s with the machine to itself, and this tree
   has not been timed alone. Both miss the ten minutes that CI aims at. `make test-top-long` (about 19
-  minutes) runs outside CI, and it has not been run since the receive
-  framer's change for a hold out of lock, nor since the transmit boundary
-  and `rx_held` changes, so its figures in Measured results come from the
-  RTL before them.
+  minutes) runs outside CI. Its four cases passed on this RTL.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
