@@ -309,7 +309,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
   cache and an empty HOME, took 2,197 s on this 8-core machine while layouts
   and a gate-level run shared it. The tree before the transmit boundary and
   `rx_held` changes took 1,000 s with the machine to itself, and this tree
-  has not been timed alone. Both miss the ten minutes that CI aims at. `make test-top-long` (about 19
-  minutes) runs outside CI. Its four cases passed on this RTL.
+  has not been timed alone. Both miss the ten minutes that CI aims at.
+  `make test-top-long` (about 19 minutes) runs outside CI, and its four
+  cases pass on this RTL.
 - `make elab` reads the whole design in the layout configuration. The
   full-size elaboration needed more than 9 GB and did not finish here.
