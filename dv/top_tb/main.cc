@@ -18,6 +18,7 @@ namespace top_tb { const std::vector<TestCase>& long_tests(); }
 namespace top_tb { const std::vector<TestCase>& stress_tests(); }
 namespace top_tb { const std::vector<TestCase>& tx_stop_tests(); }
 namespace top_tb { const std::vector<TestCase>& tx_boundary_tests(); }
+namespace top_tb { const std::vector<TestCase>& tx_resume_tests(); }
 namespace top_tb { const std::vector<TestCase>& probe_tests(); }
 namespace top_tb { const std::vector<TestCase>& control_tests(); }
 namespace top_tb { const std::vector<TestCase>& datapath_tests(); }
@@ -63,6 +64,7 @@ int main(int argc, char** argv) {
   for (const TestCase& test : stress_tests()) cases.push_back(test);
   for (const TestCase& test : tx_stop_tests()) cases.push_back(test);
   for (const TestCase& test : tx_boundary_tests()) cases.push_back(test);
+  for (const TestCase& test : tx_resume_tests()) cases.push_back(test);
   for (const TestCase& test : probe_tests()) cases.push_back(test);
   for (const TestCase& test : control_tests()) cases.push_back(test);
   for (const TestCase& test : datapath_tests()) cases.push_back(test);

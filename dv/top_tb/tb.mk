@@ -8,7 +8,8 @@ TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_
   $(TOP_TB_DIR)/tests_control.cc \
   $(TOP_TB_DIR)/tests_datapath.cc \
   $(TOP_TB_DIR)/tests_rx_hold.cc \
-  $(TOP_TB_DIR)/tests_tx_boundary.cc
+  $(TOP_TB_DIR)/tests_tx_boundary.cc \
+  $(TOP_TB_DIR)/tests_tx_resume.cc
 TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 

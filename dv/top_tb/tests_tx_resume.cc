@@ -1,0 +1,612 @@
+// Transmit resume after a switch
+
+#include <algorithm>
+#include <cstdio>
+#include <limits>
+#include <string>
+#include <vector>
+
+#include "Vtop.h"
+#include "tests.h"
+
+namespace top_tb {
+namespace {
+
+// Resume window. A clear or an accepted select that completes more than kResumeWindow cycles
+// after the anchor must act exactly at the boundary that the transmit boundary rule gives. Closer
+// to the anchor it may act at any boundary from the switch boundary up to that one.
+enum class Anchor {
+  kSwitchDone,    // the cycle at whose end IRQ_STATUS.TX_SWITCH_DONE is set (irq high from the next)
+  kFirstNewBeat,  // the transfer of the first line beat of the new profile, or the switch done when there is none
+};
+constexpr Anchor kAnchor = Anchor::kSwitchDone;
+constexpr long kResumeWindow = 1;
+
+constexpr long kSettleLimit = 20000;
+constexpr long kNever = std::numeric_limits<long>::max();
+constexpr int kOldSlot = 1;
+constexpr int kNewSlot = 2;
+
+long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
+
+long payload_per_superframe(const czf::Profile& profile, const czf::FramerSettings& framer) {
+  return 8L * profile.k() - framer.aw_len;
+}
+
+std::string describe(const czf::Profile& profile) {
+  return "Z " + std::to_string(profile.z) + ", mb " + std::to_string(profile.mb) + ", nb " +
+         std::to_string(profile.nb) + " (superframe " + std::to_string(8L * profile.n()) + " line bits)";
+}
+
+std::string join(const std::vector<long>& values) {
+  std::string text;
+  for (long value : values) text += (text.empty() ? "" : ", ") + std::to_string(value);
+  return text.empty() ? "none" : text;
+}
+
+std::string signed_offset(long offset) { return (offset < 0 ? "D" : "D+") + std::to_string(offset); }
+
+void offer(Bench& b, long count) {
+  b.txp.limit = count < 0 ? -1 : b.txp.offered + count;
+  b.txp.on = true;
+}
+
+long beats_taken(const Bench& b) { return static_cast<long>(b.txp.taken.size()) / kLine; }
+
+long transfer_cycle(const Bench& b, long bit) {
+  size_t beat = static_cast<size_t>(bit / kLine);
+  return beat < b.txp.cycles.size() ? b.txp.cycles[beat] : kNever;
+}
+
+bool wait_tx_idle(Bench& b, long limit) {
+  long end = b.cycle + limit;
+  while (b.cycle < end)
+    if (b.read(kRegStatus) & kStTxIdle) return true;
+  return false;
+}
+
+bool wait_switch_done(Bench& b, long limit) {
+  long end = b.cycle + limit;
+  while (b.cycle < end)
+    if (!(b.read(kRegStatus) & kStTxSwitchPending)) return true;
+  return false;
+}
+
+// Wait until every offered beat is taken and the line has been quiet for 64 cycles
+void wait_line_stalled(Bench& b) {
+  b.require(b.wait_for([&] { return !b.txp.valid && b.txp.offered >= b.txp.limit; }, kSettleLimit),
+            "the offered payload beats were not all taken (" + b.describe() + ")");
+  size_t beats = b.txc.cycles.size();
+  long quiet_since = b.cycle;
+  long end = b.cycle + kSettleLimit;
+  while (b.cycle - quiet_since < 64) {
+    b.require(b.cycle < end, "the line never stalled for the missing payload");
+    b.tick();
+    if (b.txc.cycles.size() != beats) {
+      beats = b.txc.cycles.size();
+      quiet_since = b.cycle;
+    }
+  }
+}
+
+// Expected content of one run of the line: the listed superframes, then as many of the tail
+// profile as the line shows, at least tail_min of them
+struct RunWant {
+  std::vector<const czf::Profile*> superframes;
+  const czf::Profile* tail = nullptr;
+  int tail_min = 0;
+};
+
+// Compare the runs recorded since the records were cleared with the model and describe the first
+// difference. Run r starts at line bit starts[r] and takes the payload from the first whole beat
+// after the one that the run before it used last.
+std::string compare_runs(Bench& b, const czf::FramerSettings& framer, const std::vector<long>& starts,
+                         const std::vector<RunWant>& wants) {
+  const Bits& line = b.txc.line;
+  const Bits& payload = b.txp.taken;
+  long payload_at = 0;
+  for (size_t r = 0; r < starts.size(); ++r) {
+    const long begin = starts[r];
+    const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
+    const std::string run = starts.size() > 1 ? "run " + std::to_string(r) + ": " : "";
+    std::vector<long> seen;
+    for (long mark : b.txc.marks)
+      if (mark >= begin && mark < end) seen.push_back(mark);
+
+    // Lay out the expected superframes
+    const RunWant& want = wants[r];
+    std::vector<const czf::Profile*> sequence = want.superframes;
+    if (want.tail)
+      while (sequence.size() < seen.size() || sequence.size() < want.superframes.size() + want.tail_min)
+        sequence.push_back(want.tail);
+    std::vector<long> expect;
+    long at = begin;
+    for (const czf::Profile* profile : sequence) {
+      expect.push_back(at);
+      at += 8L * profile->n();
+    }
+    if (seen != expect)
+      return run + "superframes start at line bits " + join(seen) + ", expected " + join(expect);
+    if (end != round_up(at))
+      return run + "line ends at bit " + std::to_string(end) + ", expected " + std::to_string(round_up(at));
+
+    // Compare every line bit with the model
+    at = begin;
+    for (size_t s = 0; s < sequence.size(); ++s) {
+      const czf::Profile& profile = *sequence[s];
+      long need = payload_per_superframe(profile, framer);
+      if (payload_at + need > static_cast<long>(payload.size()))
+        return run + "superframe " + std::to_string(s) + " needs payload up to bit " +
+               std::to_string(payload_at + need) + ", " + std::to_string(payload.size()) + " bits were taken";
+      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
+      Bits model = czf::tx_superframe(profile, framer, chunk);
+      for (size_t bit = 0; bit < model.size(); ++bit)
+        if (model[bit] != line[at + static_cast<long>(bit)])
+          return run + "superframe " + std::to_string(s) + " at line bit " + std::to_string(at) +
+                 " differs from the model first at line bit " + std::to_string(at + static_cast<long>(bit));
+      at += static_cast<long>(model.size());
+      payload_at += need;
+    }
+    for (long bit = at; bit < end; ++bit)
+      if (line[bit]) return run + "nonzero line bit " + std::to_string(bit) + " after the last superframe";
+    payload_at = round_up(payload_at);
+  }
+  return "";
+}
+
+enum class Event { kNone, kClear, kSelect, kReadIrqStatus, kReadStatus };
+
+// How the side comes to the switch
+enum class Feed {
+  kFlowing,   // payload every cycle, the select completes shortly before the switch boundary is decided
+  kWaiting,   // the line waits for the beat that ends the old payload, the select comes, then that beat when
+              // the new payload shares it and a set number of new beats, and payload every cycle after D
+  kStopped,   // the side stops at the switch boundary, then the select and at once a set, with payload offered
+};
+
+struct Plan {
+  const czf::Profile* old_profile;
+  const czf::Profile* new_profile;
+  czf::FramerSettings framer;
+  Feed feed;
+  int switch_after;         // old superframes before the switch boundary
+  long loaded = 0;          // new beats offered after the select in the waiting feed
+  long hold_after = -1;     // line held from the last old line beat up to this many cycles after D
+};
+
+// Clock the bench one cycle at a time, find D on irq and drive the reactive parts of the plan
+struct Window {
+  Bench& b;
+  long switch_done = -1;
+  bool release_at_done = false;
+  long hold_from_bits = -1;
+  long hold_after = -1;
+  long hold_start = -1;
+  long hold_end = -1;
+
+  void step() {
+    b.tick();
+    if (switch_done < 0 && b.top()->irq) {
+      switch_done = b.cycle - 1;
+      if (release_at_done) offer(b, -1);
+    }
+
+    // Hold the line from the last old line beat until hold_after cycles after D
+    if (hold_from_bits >= 0 && hold_start < 0 && static_cast<long>(b.txc.line.size()) >= hold_from_bits) {
+      b.txc.hold = true;
+      hold_start = b.cycle;
+    }
+    if (hold_start >= 0 && hold_end < 0 && switch_done >= 0 && b.cycle > switch_done + hold_after) {
+      b.txc.hold = false;
+      hold_end = b.cycle;
+    }
+  }
+
+  bool settled() const { return switch_done >= 0 && (hold_from_bits < 0 || hold_end >= 0); }
+
+  long access(bool write, uint16_t addr, uint32_t data, bool& error, uint32_t* read_data = nullptr) {
+    b.apb_start(write, addr, data);
+    long done = -1;
+    while (b.apb_busy()) {
+      step();
+      done = b.cycle - 1;
+    }
+    ApbResult result = b.apb_finish();
+    error = result.error;
+    if (read_data) *read_data = result.data;
+    return done;
+  }
+};
+
+struct Trial {
+  long origin = -1;       // completion of the select, or of the set in the stopped feed
+  long select_done = -1;
+  long set_done = -1;
+  long switch_done = -1;  // D
+  long event_done = -1;   // C
+  bool event_refused = false;
+  uint32_t read_data = 0;
+  long hold_start = -1;
+  long hold_end = -1;
+  long run_start = 0;     // line bit at which the judged run starts
+};
+
+// Reset, load both profiles and run the side up to the event, which completes offset cycles after
+// the calibrated D, or only up to D when event is kNone
+Trial run_trial(Bench& b, const Plan& plan, Event event, long calibrated, long offset) {
+  const czf::Profile& old_profile = *plan.old_profile;
+  const long old_payload = payload_per_superframe(old_profile, plan.framer);
+  const long switch_bit = plan.switch_after * 8L * old_profile.n();
+  Trial trial;
+
+  // Reset and load the profiles, the old one active
+  b.txp.on = false;
+  b.txp.limit = -1;
+  b.txp.gap = 0.0;
+  b.txc.stall = 0.0;
+  b.txc.hold = false;
+  b.reset_and_wait_ready();
+  b.write_framer(plan.framer);
+  use_profile(b, kOldSlot, old_profile, true, false);
+  use_profile(b, kNewSlot, *plan.new_profile, false, false);
+  b.write(kRegIrqStatus, kIrqAll);
+  b.write(kRegIrqEnable, kIrqTxSwitchDone);
+  b.require(b.top()->irq == 0, "irq high before the switch");
+  b.clear_records();
+
+  // Bring the side to the select
+  const long old_beats = plan.switch_after * old_payload / kLine;
+  if (plan.feed == Feed::kFlowing) {
+    offer(b, -1);
+    b.write(kRegCtrl, 1);
+    b.require(b.wait_for([&] { return beats_taken(b) >= old_beats - 2; }, kSettleLimit), "payload not taken");
+  } else {
+    offer(b, old_beats);
+    b.write(kRegCtrl, 1);
+    wait_line_stalled(b);
+    b.run(50);
+  }
+  if (plan.feed == Feed::kStopped) {
+    b.write(kRegCtrl, 0);
+    b.require(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the first clear");
+    b.run(50);
+    trial.run_start = static_cast<long>(b.txc.line.size());
+    offer(b, -1);
+  }
+
+  // Select the new profile and set up the reactive parts
+  Window window{b};
+  window.release_at_done = plan.feed == Feed::kWaiting;
+  if (plan.hold_after >= 0) {
+    window.hold_from_bits = round_up(switch_bit);
+    window.hold_after = plan.hold_after;
+  }
+  bool error = false;
+  trial.select_done = window.access(true, kRegTxSelect, kNewSlot, error);
+  b.check(!error, "select of the new profile got pslverr");
+  trial.origin = trial.select_done;
+  if (plan.feed == Feed::kWaiting) offer(b, plan.loaded + (plan.switch_after * old_payload % kLine ? 1 : 0));
+  if (plan.feed == Feed::kStopped) {
+    trial.set_done = window.access(true, kRegCtrl, 1, error);
+    b.check(!error, "set of TX_ENABLE got pslverr");
+    trial.origin = trial.set_done;
+  }
+
+  // Complete the event on its cycle
+  const long end = b.cycle + kSettleLimit;
+  if (event != Event::kNone) {
+    const long start = trial.origin + calibrated + offset - 1;
+    b.require(start >= b.cycle, "the event would start before the select or the set has completed");
+    while (b.cycle < start) window.step();
+    if (event == Event::kClear) trial.event_done = window.access(true, kRegCtrl, 0, error);
+    if (event == Event::kSelect) trial.event_done = window.access(true, kRegTxSelect, kOldSlot, error);
+    if (event == Event::kReadIrqStatus)
+      trial.event_done = window.access(false, kRegIrqStatus, 0, error, &trial.read_data);
+    if (event == Event::kReadStatus) trial.event_done = window.access(false, kRegStatus, 0, error, &trial.read_data);
+    trial.event_refused = error;
+    b.check(event == Event::kSelect || !error, "event access got pslverr");
+  }
+  while (!window.settled()) {
+    b.require(b.cycle < end, "irq never rose for TX_SWITCH_DONE, or the line hold never ended");
+    window.step();
+  }
+  trial.switch_done = window.switch_done;
+  trial.hold_start = window.hold_start;
+  trial.hold_end = window.hold_end;
+  if (event == Event::kNone || event == Event::kReadIrqStatus || event == Event::kReadStatus) return trial;
+
+  // Run the side out
+  if (event == Event::kClear) {
+    b.check(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the clear");
+  } else {
+    if (!trial.event_refused) b.check(wait_switch_done(b, kSettleLimit), "switch back did not complete");
+    size_t marks = b.txc.marks.size();
+    b.require(b.wait_for([&] { return b.txc.marks.size() >= marks + 2; }, kSettleLimit), "line stopped after the select");
+    b.write(kRegCtrl, 0);
+    b.check(wait_tx_idle(b, kSettleLimit), "TX_IDLE did not rise after the final clear");
+  }
+  b.txp.on = false;
+  b.run(50);
+  return trial;
+}
+
+// Cycle of the transfer that decides a boundary by the present words. Payload beats that hold only
+// payload of the new profile and were taken before D count as transferred in D-1. Beats taken from
+// D on count in their own cycle, and so does a beat shared with the old profile, which the side
+// needs before the load. A beat taken before a set that comes while the switch is pending would
+// count in the cycle of the set instead, so those sweeps start at D, where both give the same.
+long deciding_cycle(const Bench& b, long bit, long new_base, long switch_done) {
+  const long taken = transfer_cycle(b, bit);
+  const bool new_only = bit / kLine * kLine >= new_base;
+  return new_only && taken < switch_done ? switch_done - 1 : taken;
+}
+
+// Sweep one plan over the event cycle and judge every trial
+struct Sweep {
+  std::string label;
+  int trials = 0;
+  int bad = 0;
+  long worst = -kNever;  // largest C minus the anchor with a deviation from the rule boundary
+};
+
+void sweep(Bench& b, const Plan& plan, Event event, const std::vector<long>& offsets, Sweep& result) {
+  const czf::Profile& old_profile = *plan.old_profile;
+  const czf::Profile& new_profile = *plan.new_profile;
+  const long old_payload = payload_per_superframe(old_profile, plan.framer);
+  const long new_payload = payload_per_superframe(new_profile, plan.framer);
+  const char* what = event == Event::kClear ? "clear" : "select";
+
+  // Calibrate D against the completion of the select or the set
+  Trial calibration = run_trial(b, plan, Event::kNone, 0, 0);
+  const long calibrated = calibration.switch_done - calibration.origin;
+  std::printf("  %s: D is %ld cycles after the %s\n", result.label.c_str(), calibrated,
+              plan.feed == Feed::kStopped ? "set" : "select");
+  if (plan.hold_after >= 0)
+    std::printf("  %s: line held from %s to %s\n", result.label.c_str(),
+                signed_offset(calibration.hold_start - calibration.switch_done).c_str(),
+                signed_offset(calibration.hold_end - 1 - calibration.switch_done).c_str());
+
+  for (long offset : offsets) {
+    Trial trial = run_trial(b, plan, event, calibrated, offset);
+    const long d = trial.switch_done;
+    const long c = trial.event_done;
+
+    // Find the switch boundary by the rule, from the select and the old payload transfers
+    int switched = plan.switch_after;
+    std::vector<long> starts = {0};
+    std::vector<RunWant> prefix;
+    long new_base = 0;
+    long new_line = 0;
+    if (plan.feed == Feed::kStopped) {
+      starts.push_back(trial.run_start);
+      RunWant first;
+      first.superframes.assign(plan.switch_after, &old_profile);
+      prefix.push_back(first);
+      new_base = round_up(plan.switch_after * old_payload);
+      new_line = trial.run_start;
+      b.check(trial.set_done < d, "the set completed in cycle " + std::to_string(trial.set_done) +
+                                      ", not while the switch was pending (D " + std::to_string(d) + ")");
+    } else {
+      switched = 1;
+      while (trial.select_done >= transfer_cycle(b, switched * old_payload)) ++switched;
+      new_base = switched * old_payload;
+      new_line = switched * 8L * old_profile.n();
+      b.check(switched == plan.switch_after, "the select acts after old superframe " + std::to_string(switched - 1) +
+                                                 ", not after superframe " + std::to_string(plan.switch_after - 1));
+    }
+    long loaded = 0;
+    std::string new_beats;
+    const size_t first_new_only = static_cast<size_t>((new_base + kLine - 1) / kLine);
+    for (size_t beat = first_new_only; beat < b.txp.cycles.size(); ++beat) {
+      loaded += b.txp.cycles[beat] < d ? 1 : 0;
+      if (beat < first_new_only + 6) new_beats += (new_beats.empty() ? "" : " ") + signed_offset(b.txp.cycles[beat] - d);
+    }
+    if (plan.feed == Feed::kWaiting)
+      b.check(loaded == plan.loaded, std::to_string(loaded) + " beats of new payload taken before D, the plan gives " +
+                                         std::to_string(plan.loaded));
+
+    // Find the anchor
+    long anchor = d;
+    const size_t first_new_beat = static_cast<size_t>(new_line / kLine);
+    if (kAnchor == Anchor::kFirstNewBeat && first_new_beat < b.txc.cycles.size())
+      anchor = b.txc.cycles[first_new_beat];
+
+    // Check that a select is refused while the switch is pending. The pending flag clears as the
+    // cause is set, so a select in D itself may go either way.
+    std::string prefix_text = result.label + ": " + what + " at " + signed_offset(c - d) + " (C " +
+                              std::to_string(c) + ", D " + std::to_string(d) + ", new beats at " + new_beats + ")";
+    if (event == Event::kSelect && c != d)
+      b.check(trial.event_refused == (c < d), prefix_text + ": select " +
+                                                  (trial.event_refused ? "refused" : "accepted") +
+                                                  ", expected it refused before D and accepted after D");
+    if (event == Event::kSelect && trial.event_refused) {
+      RunWant want;
+      want.superframes.assign(switched, &old_profile);
+      want.tail = &new_profile;
+      want.tail_min = 1;
+      std::string why = compare_runs(b, plan.framer, starts, {want});
+      b.check(why.empty(), prefix_text + ": " + why);
+      std::printf("  %s: select %s\n", prefix_text.c_str(), trial.event_refused ? "refused" : "accepted");
+      continue;
+    }
+
+    // Find the boundary the present words give
+    int rule = 0;
+    while (true) {
+      const long decided = deciding_cycle(b, new_base + rule * new_payload, new_base, d);
+      if (event == Event::kClear ? c <= decided : c < decided) break;
+      ++rule;
+    }
+
+    // Find the boundary the side stopped or switched at
+    int seen = -1;
+    std::string why_rule;
+    for (int j = 0; j <= rule + 8 && seen < 0; ++j) {
+      std::vector<RunWant> wants = prefix;
+      RunWant last;
+      if (plan.feed != Feed::kStopped) last.superframes.assign(switched, &old_profile);
+      last.superframes.insert(last.superframes.end(), j, &new_profile);
+      if (event == Event::kSelect) {
+        last.tail = &old_profile;
+        last.tail_min = 1;
+      }
+      wants.push_back(last);
+      std::string why = compare_runs(b, plan.framer, starts, wants);
+      if (why.empty()) seen = j;
+      if (j == rule) why_rule = why;
+    }
+
+    // Check the bounds and the exact boundary outside the window
+    const long rule_bit = new_line + rule * 8L * new_profile.n();
+    std::string expected = "after " + std::to_string(rule) + " new superframes (line bit " + std::to_string(rule_bit) + ")";
+    std::string got = seen < 0 ? "no boundary fits (" + why_rule + ")"
+                               : "after " + std::to_string(seen) + " new superframes (line bit " +
+                                     std::to_string(new_line + seen * 8L * new_profile.n()) + ")";
+    const bool outside = c - anchor > kResumeWindow;
+    const bool deviates = seen != rule;
+    bool ok = seen >= 0 && seen <= rule && (!outside || !deviates);
+    ++result.trials;
+    if (deviates) result.worst = std::max(result.worst, c - anchor);
+    if (!ok) ++result.bad;
+    std::printf("  %s: rule %s, seen %s%s\n", prefix_text.c_str(), expected.c_str(), got.c_str(),
+                ok ? (deviates ? ", inside the window" : "") : ", which breaks the rule");
+    b.check(ok, prefix_text + ": expected " + expected + ", seen " + got);
+  }
+  if (result.worst == -kNever)
+    std::printf("  %s: no deviation from the rule boundary, %d of %d trials break the rule\n", result.label.c_str(),
+                result.bad, result.trials);
+  else
+    std::printf("  %s: largest C - anchor with a deviation %+ld, %d of %d trials break the rule\n",
+                result.label.c_str(), result.worst, result.bad, result.trials);
+}
+
+std::vector<long> offsets(long first, long last) {
+  std::vector<long> list;
+  for (long offset = first; offset <= last; ++offset) list.push_back(offset);
+  return list;
+}
+
+void summary(const std::vector<Sweep>& sweeps) {
+  long worst = -kNever;
+  int bad = 0;
+  int trials = 0;
+  for (const Sweep& one : sweeps) {
+    worst = std::max(worst, one.worst);
+    bad += one.bad;
+    trials += one.trials;
+  }
+  if (worst == -kNever)
+    std::printf("  case: no deviation from the rule boundary, %d of %d trials break the rule\n", bad, trials);
+  else
+    std::printf("  case: largest C - anchor with a deviation %+ld (window %ld), %d of %d trials break the rule\n", worst,
+                kResumeWindow, bad, trials);
+}
+
+// Read IRQ_STATUS and STATUS from D-1 to D+1 of repeated runs, to tie D found on irq to the registers
+void check_switch_done_cycle(Bench& b, const Plan& plan) {
+  Trial calibration = run_trial(b, plan, Event::kNone, 0, 0);
+  const long calibrated = calibration.switch_done - calibration.origin;
+  for (Event event : {Event::kReadIrqStatus, Event::kReadStatus}) {
+    for (long offset = -1; offset <= 1; ++offset) {
+      Trial trial = run_trial(b, plan, event, calibrated, offset);
+      const long at = trial.event_done - trial.switch_done;
+      const bool set = event == Event::kReadIrqStatus ? (trial.read_data & kIrqTxSwitchDone) != 0
+                                                      : (trial.read_data & kStTxSwitchPending) != 0;
+      const char* name = event == Event::kReadIrqStatus ? "IRQ_STATUS.TX_SWITCH_DONE" : "STATUS.TX_SWITCH_PENDING";
+      std::printf("  %s read in %s: %d\n", name, signed_offset(at).c_str(), set ? 1 : 0);
+      b.check(at == offset, std::string(name) + " read landed in " + signed_offset(at) + ", not " +
+                                signed_offset(offset));
+      if (event == Event::kReadIrqStatus)
+        b.check(set == (at > 0), std::string(name) + " reads " + (set ? "1" : "0") + " in " + signed_offset(at) +
+                                     ", irq gives D");
+      if (event == Event::kReadStatus && at > 0)
+        b.check(!set, std::string(name) + " still set in " + signed_offset(at));
+    }
+  }
+}
+
+// Payload every cycle, Z 23 to Z 22, line always ready. The old payload ends on a beat at the
+// boundary after old superframe 3 and in the middle of one after old superframe 2.
+void clear_z23_to_z22(Bench& b, const Options&) {
+  czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
+  czf::Profile new_profile = make_profile(22, 4, 8, 2, b.data_rng);
+  std::printf("  old %s, new %s, AW_LEN 32, payload every cycle\n", describe(old_profile).c_str(),
+              describe(new_profile).c_str());
+  std::vector<Sweep> sweeps;
+  for (int after : {4, 3}) {
+    Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kFlowing, after};
+    if (after == 4) check_switch_done_cycle(b, plan);
+    sweeps.push_back(Sweep{"switch after old superframe " + std::to_string(after - 1)});
+    sweep(b, plan, Event::kClear, offsets(-4, 8), sweeps.back());
+  }
+  summary(sweeps);
+}
+
+// One to four new beats taken while Z 16 loads, which hold up to three boundaries. After old
+// superframe 3 the old payload ends on a beat. After old superframe 2 it ends at bit 64 of beat 8,
+// which holds the first new boundary and takes one of the four beats that the side can hold.
+template <Event kEvent>
+void loaded_beats(Bench& b, const Options&) {
+  czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
+  czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
+  std::printf("  old %s, new %s, AW_LEN 32\n", describe(old_profile).c_str(), describe(new_profile).c_str());
+  std::vector<Sweep> sweeps;
+  for (int after : {4, 3}) {
+    for (long loaded = 1; loaded <= (after == 4 ? 4 : 3); ++loaded) {
+      Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kWaiting, after, loaded};
+      sweeps.push_back(Sweep{"after old superframe " + std::to_string(after - 1) + ", " + std::to_string(loaded) +
+                             " loaded"});
+      sweep(b, plan, kEvent, offsets(-2, 8), sweeps.back());
+    }
+  }
+  summary(sweeps);
+}
+
+// Set on a stopped side while its switch is pending, payload waiting
+void start_while_pending(Bench& b, const Options&) {
+  czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
+  czf::Profile short_profile = make_profile(16, 4, 8, 2, b.data_rng);
+  czf::Profile long_profile = make_profile(22, 4, 8, 2, b.data_rng);
+  std::printf("  old %s, AW_LEN 32, stopped after old superframe 3\n", describe(old_profile).c_str());
+  std::vector<Sweep> sweeps;
+  for (const czf::Profile* next : {&short_profile, &long_profile}) {
+    std::printf("  new %s\n", describe(*next).c_str());
+    Plan plan{&old_profile, next, framer_with_len(32), Feed::kStopped, 4};
+    sweeps.push_back(Sweep{"z" + std::to_string(next->z)});
+    sweep(b, plan, Event::kClear, offsets(0, 8), sweeps.back());
+  }
+  summary(sweeps);
+}
+
+// Line held from the last old line beat until some cycles after D, payload every cycle
+void line_stalled(Bench& b, const Options&) {
+  czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
+  czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
+  std::printf("  old %s, new %s, AW_LEN 32, payload every cycle\n", describe(old_profile).c_str(),
+              describe(new_profile).c_str());
+  std::vector<Sweep> sweeps;
+  for (long hold : {0L, 4L, 50L, 200L}) {
+    Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kFlowing, 4, 0, hold};
+    std::vector<long> list = offsets(-2, 8);
+    if (hold > 8)
+      for (long offset = hold - 2; offset <= hold + 8; ++offset) list.push_back(offset);
+    sweeps.push_back(Sweep{"held to D+" + std::to_string(hold)});
+    sweep(b, plan, Event::kClear, list, sweeps.back());
+  }
+  summary(sweeps);
+}
+
+}  // namespace
+
+const std::vector<TestCase>& tx_resume_tests() {
+  static const std::vector<TestCase> tests = {
+      {"tx_resume_clear_z23_to_z22", clear_z23_to_z22, true, 400000, Build::kLayout},
+      {"tx_resume_clear_loaded_beats", loaded_beats<Event::kClear>, true, 1000000, Build::kLayout},
+      {"tx_resume_select_loaded_beats", loaded_beats<Event::kSelect>, true, 1000000, Build::kLayout},
+      {"tx_resume_start_while_pending", start_while_pending, true, 400000, Build::kLayout},
+      {"tx_resume_line_stalled", line_stalled, true, 1000000, Build::kLayout},
+  };
+  return tests;
+}
+
+}  // namespace top_tb
