@@ -144,7 +144,7 @@ void Bench::step() {
   }
   d->s_axis_txp_tvalid = txp_valid_;
   for (int w = 0; w < kWords; w++) d->s_axis_txp_tdata[w] = txp_beat_[w];
-  d->m_axis_txc_tready = rng_.uniform() < ready_rate;
+  d->m_axis_txc_tready = ready_pattern ? ready_pattern(cycle_) : rng_.uniform() < ready_rate;
   d->clk = 0;
   d->eval();
 
@@ -160,6 +160,7 @@ void Bench::step() {
     } else if (d->sf_offset != 0) {
       fail("sf_offset set without sf_start");
     }
+    line_cycles_.push_back(cycle_);
     txc_beats_++;
   }
 
@@ -233,8 +234,25 @@ bool Bench::load_profile(const czf::Profile& profile, bool disable_while_held) {
     close_segment(false);
   }
   if (disable_while_held) d->tx_enable = 0;
+  broadcast(profile);
+  d->tx_hold = 0;
+  step();
 
-  // Broadcast in processing order, header valid from the first entry on
+  // Clearing the enable while held closes the partial beat and stops the side
+  if (disable_while_held && running_) {
+    running_ = false;
+    step();
+    if (!wait_for([](Vczf_tx_harness* t) { return t->tx_idle != 0; }, 2000, "tx_idle after hold")) return false;
+    if (switched) segments_.back().stop_after = true;
+  } else if (running_) {
+    open_segment();
+  }
+  return !failed();
+}
+
+// Broadcast in processing order, header valid from the first entry on
+void Bench::broadcast(const czf::Profile& profile) {
+  auto* d = dut_.get();
   d->hdr_z = profile.z;
   d->hdr_mb = profile.mb;
   d->hdr_nb = profile.nb;
@@ -257,20 +275,7 @@ bool Bench::load_profile(const czf::Profile& profile, bool disable_while_held) {
   }
   d->sched_valid = 0;
   d->sched_last = 0;
-  d->tx_hold = 0;
-  step();
   profile_ = profile;
-
-  // Clearing the enable while held closes the partial beat and stops the side
-  if (disable_while_held && running_) {
-    running_ = false;
-    step();
-    if (!wait_for([](Vczf_tx_harness* t) { return t->tx_idle != 0; }, 2000, "tx_idle after hold")) return false;
-    if (switched) segments_.back().stop_after = true;
-  } else if (running_) {
-    open_segment();
-  }
-  return !failed();
 }
 
 void Bench::open_segment() {
@@ -392,6 +397,7 @@ void Bench::forget_traffic() {
   payload_.clear();
   transfers_.clear();
   line_.clear();
+  line_cycles_.clear();
   marks_.clear();
   txc_beats_ = 0;
   segments_.clear();

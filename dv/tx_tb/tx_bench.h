@@ -4,6 +4,7 @@
 #define TX_BENCH_H
 
 #include <cstdint>
+#include <functional>
 #include <memory>
 #include <string>
 #include <vector>
@@ -56,6 +57,7 @@ class Bench {
   long stops_in_pulse = 0;  // disable pulses that stopped the side at a boundary
   bool expect_restart = false;  // a stop with the enable set again starts a new segment
   long restarts_seen = 0;
+  std::function<bool(long)> ready_pattern;  // line ready by cycle, in place of ready_rate when set
 
   // Clocking
   void step();
@@ -64,6 +66,7 @@ class Bench {
 
   // Side control, tracking the segments that the line must hold
   bool load_profile(const czf::Profile& profile, bool disable_while_held = false);
+  void broadcast(const czf::Profile& profile);
   void set_framer(const czf::FramerSettings& framer);
   void enable();
   bool running() const { return running_; }
@@ -86,6 +89,11 @@ class Bench {
   long line_bits() const { return static_cast<long>(line_.size()); }
   long payload_beats() const { return static_cast<long>(transfers_.size()); }
   long transfer_cycle(long beat) const { return transfers_.at(beat); }
+  long line_beats() const { return static_cast<long>(line_cycles_.size()); }
+  long line_cycle(long beat) const { return line_cycles_.at(beat); }
+
+  // Runs that check() expects, for cases that drive the control inputs themselves
+  void set_segments(const std::vector<Segment>& segments) { segments_ = segments; }
   Vczf_tx_harness* dut() { return dut_.get(); }
   bool failed() const { return !error_.empty(); }
   const std::string& error() const { return error_; }
@@ -107,6 +115,7 @@ class Bench {
   // Line sink
   czf::Bits line_;
   std::vector<Mark> marks_;
+  std::vector<long> line_cycles_;
   long txc_beats_ = 0;
   long valid_cycles_ = 0;
 
