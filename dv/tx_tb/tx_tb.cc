@@ -5,10 +5,12 @@
 #include <cstdlib>
 #include <functional>
 #include <memory>
+#include <set>
 #include <string>
 #include <vector>
 
 #include "tx_bench.h"
+#include "window_sweep.h"
 
 using txtb::Bench;
 using txtb::ProfileShape;
@@ -17,6 +19,9 @@ namespace {
 
 constexpr long kWatchdog = 400000;
 constexpr long kRateWindow = 4000;
+
+// Cases listed as known issues in the README
+const std::set<std::string> kExpectedFailures = {"start_window_sweep"};
 
 VerilatedContext* g_context = nullptr;
 std::string g_suite = "tx";
@@ -1022,6 +1027,8 @@ const std::vector<ProfileShape> kShortEventShapes = {{16, 4, 8, 4, false, false}
                                                      {20, 5, 12, 4, false, false},
                                                      {48, 5, 21, 8, false, false}};
 
+Result window_result(const txtb::SweepResult& sweep) { return {sweep.pass, sweep.detail}; }
+
 using CaseList = std::vector<std::pair<std::string, std::function<Result()>>>;
 
 // Sizes that differ between the full-size and the layout build
@@ -1161,6 +1168,10 @@ int main(int argc, char** argv) {
                        {"cancel_waiting_z17", [wait_z17] { return case_cancel_waiting("z17", wait_z17); }},
                        {"cancel_race", case_cancel_race},
                        {"boundary_sweep", [sweep] { return case_boundary_sweep(sweep); }},
+                       {"start_window_sweep",
+                        [z_max] { return window_result(txtb::start_window_sweep(g_context, g_suite, z_max)); }},
+                       {"resume_window_sweep",
+                        [z_max] { return window_result(txtb::resume_window_sweep(g_context, g_suite, z_max)); }},
                    });
 
   // Run only the cases named by +case= arguments, when there are any
@@ -1176,6 +1187,7 @@ int main(int argc, char** argv) {
 
   int passed = 0;
   int failed = 0;
+  int expected_failures = 0;
   int not_run = 0;
   for (const auto& [name, run] : cases) {
     if (!only.empty() && std::find(only.begin(), only.end(), name) == only.end()) continue;
@@ -1191,16 +1203,28 @@ int main(int argc, char** argv) {
       result = {false, std::string("exception: ") + error.what()};
     }
     if (result.pass && context->errorCount() > 0) result = {false, "RTL assertion failed"};
-    std::printf("%s: %-18s %s%s%s\n", suite.c_str(), name.c_str(), result.pass ? "PASS" : "FAIL",
-                result.pass ? "" : ": ", result.detail.c_str());
+    const bool known = kExpectedFailures.count(name) != 0;
+    if (result.pass) {
+      std::printf("%s: %-18s PASS%s\n", suite.c_str(), name.c_str(),
+                  known ? ", listed as an expected failure that no longer fails" : "");
+      passed++;
+    } else if (known) {
+      std::printf("%s: %-18s FAIL, expected failure (known issue): %s\n", suite.c_str(), name.c_str(),
+                  result.detail.c_str());
+      expected_failures++;
+    } else {
+      std::printf("%s: %-18s FAIL: %s\n", suite.c_str(), name.c_str(), result.detail.c_str());
+      failed++;
+    }
     std::fflush(stdout);
-    (result.pass ? passed : failed)++;
   }
+  std::string known_text =
+      expected_failures > 0 ? ", " + std::to_string(expected_failures) + " expected failure(s) (known issues)" : "";
   if (not_run > 0) {
-    std::printf("%s: %d passed, %d failed, %d not run after the first failure\n", suite.c_str(), passed, failed,
-                not_run);
+    std::printf("%s: %d passed, %d failed%s, %d not run after the first failure\n", suite.c_str(), passed, failed,
+                known_text.c_str(), not_run);
   } else {
-    std::printf("%s: %d passed, %d failed\n", suite.c_str(), passed, failed);
+    std::printf("%s: %d passed, %d failed%s\n", suite.c_str(), passed, failed, known_text.c_str());
   }
   return failed == 0 ? 0 : 1;
 }
