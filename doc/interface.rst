@@ -219,10 +219,24 @@ follows with no gap, and no payload bit is lost. After that cycle a set does
 not cancel the stop, and the side stops at the boundary and starts again with
 a new superframe at bit 0 of a new line beat.
 
-Payload beats that were taken before the side starts count as transferred in
-the cycle in which the set completes. After a switch, payload beats taken while
-the profile was loaded count as transferred in the cycle before the one at
-whose end ``IRQ_STATUS.TX_SWITCH_DONE`` is set.
+A run can begin with payload beats that the side took before it started,
+while it was stopping or while a profile was loaded. The boundaries whose
+first payload bit these beats hold are decided one per cycle once the run
+starts, so for a few cycles a clear or a select can act before the boundary
+that the rule above gives. It then acts at any boundary from the one at which
+the run starts or resumes up to the one that the rule gives. A clear that acts
+at the first of these stops the side before it sends a superframe of the run.
+This can happen for a clear or a select that completes in one of two windows:
+
+* From the set of ``TX_ENABLE`` that starts the side up to four cycles after
+  the later of that set and the transfer on ``m_axis_txc`` of the last line
+  beat before the start.
+* From an accepted ``TX_SELECT``, or from a set while a transmit switch is
+  pending, up to one cycle after the cycle at whose end
+  ``IRQ_STATUS.TX_SWITCH_DONE`` is set.
+
+In the second window a set that completes before the switch ends can also
+cancel a clear, and the side then resumes at the switch boundary with no gap.
 
 Receive framer
 --------------
