@@ -219,14 +219,15 @@ follows with no gap, and no payload bit is lost. After that cycle a set does
 not cancel the stop, and the side stops at the boundary and starts again with
 a new superframe at bit 0 of a new line beat.
 
-A run can begin with payload beats that the side took before it started,
-while it was stopping or while a profile was loaded. The boundaries whose
-first payload bit these beats hold are decided one per cycle once the run
-starts, so for a few cycles a clear or a select can act before the boundary
-that the rule above gives. It then acts at any boundary from the one at which
-the run starts or resumes up to the one that the rule gives. A clear that acts
-at the first of these stops the side before it sends a superframe of the run.
-This can happen for a clear or a select that completes in one of two windows:
+The start of a run is a boundary like the others, so a clear that completes no
+later than the transfer of the run's first payload beat stops the side before
+it sends a superframe. A run can begin with payload beats that the side took
+before it started, while it was stopping or while a profile was loaded. The
+boundaries whose first payload bit these beats hold are decided one per cycle
+once the run starts, so for a few cycles a clear or a select can act before the
+boundary that the rule above gives. It then acts at any boundary from the one
+at which the run starts or resumes up to the one that the rule gives. This can
+happen for a clear or a select that completes in one of two windows:
 
 * From the set of ``TX_ENABLE`` that starts the side up to four cycles after
   the later of that set and the transfer on ``m_axis_txc`` of the last line
