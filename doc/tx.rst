@@ -241,20 +241,21 @@ Interfaces
 Stopping and switching
 ----------------------
 
-The framer decides each superframe boundary at the payload input, whatever
-the sequencer is doing. It registers ``tx_enable`` and ``tx_hold`` and counts
-the payload bits taken on ``s_axis_txp`` against the payload of a
-superframe (``8*k`` minus ``aw_len``). A request, a low ``tx_enable`` or a
-high ``tx_hold``, acts at a boundary when it is present at the unit's inputs
-in at least one cycle from the cycle after the transfer of the last payload
-bit of the superframe before to the cycle after the transfer of the first
+The framer decides each superframe boundary at the payload input while the
+sequencer runs. It registers ``tx_enable`` and ``tx_hold`` and counts the
+payload bits taken on ``s_axis_txp`` against the payload of a superframe
+(``8*k`` minus ``aw_len``). A request, a low ``tx_enable`` or a high
+``tx_hold``, acts at a boundary when it is present at the unit's inputs in
+at least one cycle from the cycle after the transfer of the last payload bit
+of the superframe before to the cycle after the transfer of the first
 payload bit of the next superframe. The decision falls two cycles after the
-transfer of that first payload bit at the latest. A request that is gone
-again before the window opens has no effect, so a clear that is set again
-before the superframe has all its payload never stops the side, and a
-request that comes after the window acts at the boundary after. Because only
-the payload input and the two requests take part, the decision does not
-depend on ``m_axis_txc_tready`` or on how far the line lags the payload.
+transfer of that first payload bit at the latest, except at the start of a
+run (see below). A request that is gone again before the window opens has no
+effect, so a clear that is set again before the superframe has all its
+payload never stops the side, and a request that comes after the window acts
+at the boundary after. Because only the payload input and the two requests
+take part, the decision does not depend on ``m_axis_txc_tready`` or on how
+far the line lags the payload.
 
 A ``CTRL`` write reaches the unit one cycle after it completes, and a select
 raises ``tx_hold`` two cycles after it completes. The first piece of a
@@ -276,14 +277,28 @@ closed with zeros after it, the rest of a partly used payload beat is
 dropped, and the side stops. If ``tx_hold`` is high instead, the framer stops
 there and keeps its position in the beat, and the gearbox keeps the partial
 beat. ``tx_held`` rises once every piece has left the encoder and the
-gearbox. After the broadcast and the fall of ``tx_hold`` the framer starts
-the new profile's superframe at the kept position, so the line stays
-contiguous. If ``tx_enable`` was cleared while the side was held, the
+gearbox. In the cycle in which ``tx_hold`` falls after the broadcast, the
+framer reads ``tx_enable``. When it is set, the framer starts the new
+profile's superframe at the kept position, so the line stays contiguous,
+whatever ``tx_enable`` did while the side was held. When it is clear, the
 partial beat is closed with zeros, the rest of a partly used payload beat is
 dropped and the side stops. A stopped side starts again at bit 0 of a new
-beat. Payload beats taken after the piece that stops the side are kept for
-the next start, and they count as taken in the cycle in which the side
-starts.
+beat.
+
+Whole payload beats taken while the side stops or is held are kept for the
+next run. A run starts in the cycle in which the sequencer leaves idle or
+held: in the first cycle with ``tx_enable`` high and ``tx_hold`` low when
+the framer is idle with no piece waiting, in the cycle after the piece that
+stopped the side has been taken when one waits (this can wait for the line),
+and in the cycle in which ``tx_hold`` falls after a switch. The payload
+counter is then loaded with the kept beats, the start of the run is the
+first boundary, and the boundaries whose first payload bit the kept beats
+hold are decided one a cycle from the cycle after the start, at most three.
+A clear at the unit's inputs can therefore cut one of them although its
+first payload bit was taken long before. At the ports this gives the two
+windows of the interface specification (Transmit path): up to four cycles
+after the later of the set and the last line beat before the start, and up
+to one cycle after the switch end.
 
 While the side waits for the first payload of the next superframe and the
 superframe before has all its payload, a request takes the boundary at

@@ -468,12 +468,12 @@ module czf_tx_framer
   assign cancel_short = plan_q.short_cw && plan_q.sf_cut;
   assign sf_piece = cancel_alone || cancel_joined || cancel_short;
 
-  // Decide each superframe boundary at the payload input, two cycles after
-  // the transfer of the new superframe's first payload bit, whatever the
-  // sequencer is doing. boundary_gap counts the payload bits taken past the
-  // next undecided boundary. A request wins once the superframe before has
-  // all its payload, and then no later boundary is decided until the side
-  // starts again.
+  // Decide each superframe boundary, the start of a run included, two cycles
+  // after the transfer of its first payload bit while the sequencer runs.
+  // Beats taken before a run are counted at its start, and their boundaries
+  // then follow one a cycle. boundary_gap counts the payload bits taken past
+  // the next undecided boundary. A request wins once the superframe before has
+  // all its payload, and then no boundary is decided until the side restarts.
   localparam int unsigned GAP_W = SPAN_W + 4;
   localparam int unsigned GO_MAX = 3;
 
