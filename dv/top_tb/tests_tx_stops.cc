@@ -160,7 +160,7 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
     const long run_beats = taken_before - payload_at / kLine;
     const long ahead = taken_before * kLine - payload_at;
     const bool before_first = ahead <= 0;
-    const long expected = before_first ? 1 : (ahead + payload_bits - 1) / payload_bits;
+    const long expected = before_first ? 0 : (ahead + payload_bits - 1) / payload_bits;
     const long payload_end = payload_at + expected * payload_bits;
     const long line_end = begin + round_up(expected * sf_bits);
     const long pay_left =
@@ -199,18 +199,11 @@ void tx_stops(Bench& b, const czf::Profile& profile, int stops, int aw_len = 0) 
                 label.c_str(), (std::string(kPointNames[point]) + ", " + where).c_str(), stalled ? "stalled" : "ready",
                 clear_done, run_beats, took, bound, count, expected);
 
-    // Check that the run ends at the boundary the rule gives. A clear before the first payload beat
-    // of a run may also stop the side before its first superframe, because the rule does not say
-    // whether the start of a run counts as a boundary.
-    if (before_first && count == 0) {
-      std::printf("  %s: stopped with no superframe, the clear came before the first payload beat of the run\n",
-                  label.c_str());
-    } else {
-      b.check(count == expected, label + ": " + std::to_string(count) + " superframes in the run, the boundary " +
-                                     "rule gives " + std::to_string(expected) + " (clear in cycle " +
-                                     std::to_string(clear_done) + ", " + std::to_string(run_beats) +
-                                     " payload beats of the run taken before it)");
-    }
+    // Check that the run ends at the boundary the rule gives, the start of the run included
+    b.check(count == expected, label + ": " + std::to_string(count) + " superframes in the run, the boundary " +
+                                   "rule gives " + std::to_string(expected) + " (clear in cycle " +
+                                   std::to_string(clear_done) + ", " + std::to_string(run_beats) +
+                                   " payload beats of the run taken before it)");
 
     // Check that nothing leaves on the line while the side is stopped
     long line_bits = static_cast<long>(b.txc.line.size());
