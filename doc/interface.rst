@@ -229,15 +229,19 @@ boundary that the rule above gives. It then acts at any boundary from the one
 at which the run starts or resumes up to the one that the rule gives. This can
 happen for a clear or a select that completes in one of two windows:
 
-* From the set of ``TX_ENABLE`` that starts the side up to four cycles after
-  the later of that set and the transfer on ``m_axis_txc`` of the last line
-  beat before the start.
+* From the set of ``TX_ENABLE`` that starts the side to four cycles after the
+  later of that set and the transfer on ``m_axis_txc`` of the last line beat
+  before the start, both included. When the side has sent nothing since
+  reset, the window ends four cycles after the set.
 * From an accepted ``TX_SELECT``, or from a set while a transmit switch is
-  pending, up to one cycle after the cycle at whose end
-  ``IRQ_STATUS.TX_SWITCH_DONE`` is set.
+  pending, to the cycle after the one at whose end
+  ``IRQ_STATUS.TX_SWITCH_DONE`` is set, both included.
 
-In the second window a set that completes before the switch ends can also
-cancel a clear, and the side then resumes at the switch boundary with no gap.
+In the second window the cancel rule has one more case. A clear that completes
+after the transfer of the beat that holds the last payload bit of the
+superframe before the switch boundary is cancelled by a set that completes
+before the cycle at whose end ``IRQ_STATUS.TX_SWITCH_DONE`` is set. The side
+then resumes at the switch boundary with no gap.
 
 Receive framer
 --------------
