@@ -656,3 +656,29 @@ with ``mb`` = 4. ``z36_rate`` runs in the layout build only.
        eight waiting points (nine at full size, with 16 parity beats at
        Z = 256). Every request in the window of Stopping and switching must
        act at the boundary and every later one at the next.
+   * - ``start_window_sweep``
+     - Starts of six profiles under four line stall patterns (always ready,
+       ready every other cycle, stalled 6 of every 16 cycles, ready in 70 %
+       of the cycles at random). The profiles are Z = 16, ``nb`` = 8 with
+       alignment words of 63 and 32 bits, Z = 32, ``nb`` = 9, the build's
+       largest Z with ``mb`` = 16 and two random shapes. The stopped run
+       leaves 0 to 4 payload beats queued (0, 1 and 4 when a superframe
+       carries more than four beats of payload). The set comes in the first
+       cycle that no longer cancels the stop, at least two cycles after the
+       clear, or once the side is idle. Cycles count as at the top level, so
+       S is the cycle in which the ``CTRL`` write that sets ``TX_ENABLE``
+       completes, one cycle before ``tx_enable`` rises. A clear or a select
+       is swept from S + 2 to two cycles past the window, every cycle next to
+       S and to the anchor and one sample between. Each stop must come no
+       later than the Transmit path boundary of the interface specification,
+       and exactly there when the request completes more than four cycles
+       after the later of S and the last line beat of the stopped run.
+   * - ``resume_window_sweep``
+     - Switches from the Z = 16, ``nb`` = 8 profile to each of the same six
+       profiles under the same stall patterns, with 0 to 4 payload beats
+       offered during the hold. The first run ends nearest after a payload
+       beat start, so a full queue can decide three boundaries of the new
+       profile. D is the cycle in which ``tx_hold`` falls, at whose end
+       ``IRQ_STATUS.TX_SWITCH_DONE`` is set. A clear or a select completing
+       in D to D + 3 must act no later than the Transmit path boundary, and
+       exactly there after D + 1.
