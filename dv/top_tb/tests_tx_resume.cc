@@ -13,8 +13,9 @@ namespace top_tb {
 namespace {
 
 // Resume window. A clear or an accepted select that completes more than kResumeWindow cycles
-// after the anchor must act exactly at the boundary that the transmit boundary rule gives. Closer
-// to the anchor it may act at any boundary from the switch boundary up to that one.
+// after the anchor must act exactly at the boundary that the transfer rule gives, with every beat
+// counted at its own transfer cycle. Earlier, from the select or the set on, it may act at any
+// boundary from the switch boundary up to that one.
 enum class Anchor {
   kSwitchDone,    // the cycle at whose end IRQ_STATUS.TX_SWITCH_DONE is set (irq high from the next)
   kFirstNewBeat,  // the transfer of the first line beat of the new profile, or the switch done when there is none
@@ -330,17 +331,6 @@ Trial run_trial(Bench& b, const Plan& plan, Event event, long calibrated, long o
   return trial;
 }
 
-// Cycle of the transfer that decides a boundary by the present words. Payload beats that hold only
-// payload of the new profile and were taken before D count as transferred in D-1. Beats taken from
-// D on count in their own cycle, and so does a beat shared with the old profile, which the side
-// needs before the load. A beat taken before a set that comes while the switch is pending would
-// count in the cycle of the set instead, so those sweeps start at D, where both give the same.
-long deciding_cycle(const Bench& b, long bit, long new_base, long switch_done) {
-  const long taken = transfer_cycle(b, bit);
-  const bool new_only = bit / kLine * kLine >= new_base;
-  return new_only && taken < switch_done ? switch_done - 1 : taken;
-}
-
 // Sweep one plan over the event cycle and judge every trial
 struct Sweep {
   std::string label;
@@ -430,10 +420,10 @@ void sweep(Bench& b, const Plan& plan, Event event, const std::vector<long>& off
       continue;
     }
 
-    // Find the boundary the present words give
+    // Find the boundary the transfer rule gives
     int rule = 0;
     while (true) {
-      const long decided = deciding_cycle(b, new_base + rule * new_payload, new_base, d);
+      const long decided = transfer_cycle(b, new_base + rule * new_payload);
       if (event == Event::kClear ? c <= decided : c < decided) break;
       ++rule;
     }

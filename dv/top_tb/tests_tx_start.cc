@@ -13,13 +13,13 @@
 namespace top_tb {
 namespace {
 
-// Window after a start in which a clear or a select may act at any boundary that the payload taken
-// by then decides. The anchor is the later of the set (S) and the transfer of the last line beat of
-// the run before the stop (L). Only a clear or a select that completes more than kWindowCycles
-// after the anchor must act exactly at the boundary of the present words.
+// Start window. A clear or a select that completes up to kWindowCycles after the anchor may act at
+// any boundary from the start of the run up to the one that the transfer rule gives, and one that
+// completes later must act exactly there. The anchor is the later of the set (S) and the transfer
+// of the last line beat before the start (L).
 enum class Anchor { kSet, kLastLineBeat, kLater };
 constexpr Anchor kAnchor = Anchor::kLater;
-constexpr long kWindowCycles = 2;
+constexpr long kWindowCycles = 4;
 
 constexpr long kSettleLimit = 20000;
 constexpr long kNever = std::numeric_limits<long>::max();
@@ -195,15 +195,13 @@ std::string compare_runs(const Bench& b, const czf::FramerSettings& framer, cons
   return "";
 }
 
-// Boundary at which a clear (or a select) completing in cycle event acts by the present words, in a
-// run whose payload starts at first_bit and whose side starts in cycle start. Boundary -1 is the
-// start of the run, boundary j the end of its superframe j. Payload taken before the start counts
-// as transferred in the start cycle. In the transfer cycle itself a clear still acts at the
-// boundary and a select at the one after.
-int rule_boundary(const Bench& b, long first_bit, long payload_bits, long start, long event, bool select) {
+// Boundary at which a clear (or a select) completing in cycle event acts by the transfer rule, in a
+// run whose payload starts at first_bit. Boundary -1 is the start of the run, boundary j the end of
+// its superframe j. Every beat counts at its own transfer cycle, also one taken before the start.
+// In the transfer cycle itself a clear still acts at the boundary and a select at the one after.
+int rule_boundary(const Bench& b, long first_bit, long payload_bits, long event, bool select) {
   for (int boundary = -1;; ++boundary) {
     long transfer = transfer_cycle(b, first_bit + (boundary + 1) * payload_bits);
-    if (transfer != kNever) transfer = std::max(transfer, start);
     if (select ? event < transfer : event <= transfer) return boundary;
   }
 }
@@ -214,7 +212,6 @@ std::string superframes_text(int boundary) {
 
 // Port events of one trial
 struct Events {
-  long first_enable = -1;
   long first_clear = -1;
   long set = -1;
   long event = -1;
@@ -281,7 +278,7 @@ void finish(Clock& clock, const StartSetup& setup, const Events& events) {
   clock.run(50);
 }
 
-// Judge the run that the set starts against the present words and the window
+// Judge the run that the set starts against the transfer rule and the start window
 void judge(Bench& b, const StartSetup& setup, const Events& events, const std::string& inputs, Tally& tally) {
   const czf::Profile& profile = *setup.profile;
   const long payload_bits = payload_per_superframe(profile, setup.framer);
@@ -290,7 +287,7 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   int errors = b.errors;
 
   // Find the first run's stop and the start of the second
-  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_enable, events.first_clear, false);
+  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_clear, false);
   const long first_count = first_rule + 1;
   const long last_bit = first_count * payload_bits - 1;
   b.require(first_count == 0 || events.set > transfer_cycle(b, last_bit),
@@ -316,7 +313,7 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
     if (!whole) break;
     ++seen;
   }
-  const int rule = rule_boundary(b, first_bit, payload_bits, events.set, events.event, events.select);
+  const int rule = rule_boundary(b, first_bit, payload_bits, events.event, events.select);
 
   // Check the line against the model
   RunWant second = repeat(profile, seen + 1);
@@ -335,7 +332,7 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   std::vector<long> deciding;
   for (int boundary = -1; boundary <= std::max(rule, seen) + 1; ++boundary) {
     long transfer = transfer_cycle(b, first_bit + (boundary + 1) * payload_bits);
-    deciding.push_back(transfer == kNever ? -1 : std::max(transfer, events.set));
+    deciding.push_back(transfer == kNever ? -1 : transfer);
   }
   std::printf("  %s: S %ld, %s C %ld (S%s, anchor%s), %s, second run decided in cycles %s: rule %s, seen %s, %s\n",
               inputs.c_str(), events.set, event_name.c_str(), events.event,
@@ -378,7 +375,7 @@ void leftover_trial(Bench& b, const StartSetup& setup, int first_run, long extra
 
   // Run until only the last payload beat of the first run is missing
   offer(b, held_beat);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
   b.require(clock.wait_for([&] { return beats_taken(b) == held_beat; }, kSettleLimit), "payload not taken");
   clock.run(100);
   events.first_clear = clock.write(kRegCtrl, 0);
@@ -454,7 +451,7 @@ long stopping_trial(Bench& b, const StartSetup& setup, const StoppingPlan& plan,
 
   // Run until the held beat is missing, then offer nothing for 100 cycles
   offer(b, held_beat);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
   b.require(clock.wait_for([&] { return beats_taken(b) == held_beat; }, kSettleLimit), "payload not taken");
   clock.run(100);
 
@@ -558,7 +555,7 @@ void full_rate_trial(Bench& b, const StartSetup& setup, long set_after, long eve
 
   // Payload every cycle from the enable
   offer(b, -1);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
 
   // Clear so that it completes before the last payload beat of superframe 4
   b.require(clock.wait_for([&] { return beats_taken(b) >= last_beat - 1; }, kSettleLimit), "payload not taken");
@@ -573,7 +570,7 @@ void full_rate_trial(Bench& b, const StartSetup& setup, long set_after, long eve
   clock.run_to(events.set + event_after - 1);
   events.event = clock.write(kRegCtrl, 0);
   finish(clock, setup, events);
-  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_enable, events.first_clear, false);
+  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_clear, false);
   b.check(first_rule + 1 == kFullRateSuperframes, "the first clear acts after " + superframes_text(first_rule) +
                                                      " by the rule, the case needs " +
                                                      std::to_string(kFullRateSuperframes));

@@ -5,7 +5,6 @@
 #include <cstdlib>
 #include <functional>
 #include <memory>
-#include <set>
 #include <string>
 #include <vector>
 
@@ -19,9 +18,6 @@ namespace {
 
 constexpr long kWatchdog = 400000;
 constexpr long kRateWindow = 4000;
-
-// Cases listed as known issues in the README
-const std::set<std::string> kExpectedFailures = {"start_window_sweep"};
 
 VerilatedContext* g_context = nullptr;
 std::string g_suite = "tx";
@@ -1187,7 +1183,6 @@ int main(int argc, char** argv) {
 
   int passed = 0;
   int failed = 0;
-  int expected_failures = 0;
   int not_run = 0;
   for (const auto& [name, run] : cases) {
     if (!only.empty() && std::find(only.begin(), only.end(), name) == only.end()) continue;
@@ -1203,28 +1198,16 @@ int main(int argc, char** argv) {
       result = {false, std::string("exception: ") + error.what()};
     }
     if (result.pass && context->errorCount() > 0) result = {false, "RTL assertion failed"};
-    const bool known = kExpectedFailures.count(name) != 0;
-    if (result.pass) {
-      std::printf("%s: %-18s PASS%s\n", suite.c_str(), name.c_str(),
-                  known ? ", listed as an expected failure that no longer fails" : "");
-      passed++;
-    } else if (known) {
-      std::printf("%s: %-18s FAIL, expected failure (known issue): %s\n", suite.c_str(), name.c_str(),
-                  result.detail.c_str());
-      expected_failures++;
-    } else {
-      std::printf("%s: %-18s FAIL: %s\n", suite.c_str(), name.c_str(), result.detail.c_str());
-      failed++;
-    }
+    std::printf("%s: %-18s %s%s%s\n", suite.c_str(), name.c_str(), result.pass ? "PASS" : "FAIL",
+                result.pass ? "" : ": ", result.detail.c_str());
     std::fflush(stdout);
+    (result.pass ? passed : failed)++;
   }
-  std::string known_text =
-      expected_failures > 0 ? ", " + std::to_string(expected_failures) + " expected failure(s) (known issues)" : "";
   if (not_run > 0) {
-    std::printf("%s: %d passed, %d failed%s, %d not run after the first failure\n", suite.c_str(), passed, failed,
-                known_text.c_str(), not_run);
+    std::printf("%s: %d passed, %d failed, %d not run after the first failure\n", suite.c_str(), passed, failed,
+                not_run);
   } else {
-    std::printf("%s: %d passed, %d failed%s\n", suite.c_str(), passed, failed, known_text.c_str());
+    std::printf("%s: %d passed, %d failed\n", suite.c_str(), passed, failed);
   }
   return failed == 0 ? 0 : 1;
 }

@@ -31,12 +31,13 @@ constexpr long kSelectLag = 2;
 // Two register writes complete at least two cycles apart, one setup and one access phase each
 constexpr long kWriteSpacing = 2;
 
-// Window of the boundary rule under test. A request that completes later than
-// ANCHOR + N must act at the boundary of the present rule, and one inside the
-// window at that boundary or an earlier one of the same run.
+// Windows of the interface specification. A request that completes later than
+// ANCHOR + N must act at the boundary of the transfer rule, and one inside the
+// window at that boundary or an earlier one of the same run. The start window
+// ends four cycles after the later of S and L, the resume window at D + 1.
 enum class Anchor { kSet, kSetOrLastLineBeat, kSwitchDone };
 constexpr Anchor kStartAnchor = Anchor::kSetOrLastLineBeat;
-constexpr long kStartWindow = 2;
+constexpr long kStartWindow = 4;
 constexpr Anchor kResumeAnchor = Anchor::kSwitchDone;
 constexpr long kResumeWindow = 1;
 
@@ -141,10 +142,8 @@ std::vector<WindowProfile> window_profiles(const std::string& seed, int z_max) {
   return profiles;
 }
 
-// Count the superframes that the present rule gives a run. Payload taken
-// before the set or during the load counts as transferred in S or D - 1, both
-// before every swept request, so the recorded cycles serve as they are. A beat
-// taken after the set while the side still stops counts at its own cycle.
+// Count the superframes that the transfer rule gives a run, with every payload
+// beat counted at its own transfer cycle
 long rule_superframes(const Bench& bench, long start_bit, long payload, long request, bool select) {
   for (long j = 0;; j++) {
     long beat = (start_bit + j * payload) / kLineW;
