@@ -212,6 +212,7 @@ std::string superframes_text(int boundary) {
 
 // Port events of one trial
 struct Events {
+  int first_superframes = -1;  // superframes of the first run, or -1 to take them from the rule
   long first_clear = -1;
   long set = -1;
   long event = -1;
@@ -243,7 +244,8 @@ struct Tally {
     if (deviations)
       std::printf("  %s: largest C - anchor with a deviation: %s (window %ld), largest C - S %s, largest C - L %s\n",
                   what.c_str(), signed_text(latest_deviation).c_str(), kWindowCycles,
-                  signed_text(latest_from_set).c_str(), signed_text(latest_from_last_beat).c_str());
+                  signed_text(latest_from_set).c_str(),
+                  latest_from_last_beat == -kNever ? "none" : signed_text(latest_from_last_beat).c_str());
     else
       std::printf("  %s: largest C - anchor with a deviation: none\n", what.c_str());
   }
@@ -287,19 +289,23 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   int errors = b.errors;
 
   // Find the first run's stop and the start of the second
-  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_clear, false);
-  const long first_count = first_rule + 1;
+  const long first_count = events.first_superframes >= 0
+                               ? events.first_superframes
+                               : rule_boundary(b, 0, payload_bits, events.first_clear, false) + 1;
   const long last_bit = first_count * payload_bits - 1;
   b.require(first_count == 0 || events.set > transfer_cycle(b, last_bit),
             inputs + ": the set completes in cycle " + std::to_string(events.set) +
                 ", no later than the transfer of the first run's last payload bit, so it cancels the stop");
   const long begin = round_up(first_count * superframe_bits(profile));
   const long first_bit = round_up(first_count * payload_bits);
-  const long last_line_beat = begin > 0 && begin / kLine <= static_cast<long>(b.txc.cycles.size())
-                                  ? b.txc.cycles[begin / kLine - 1]
-                                  : kNever;
-  b.require(last_line_beat != kNever, inputs + ": the first run's last line beat was never transferred");
-  const long anchor = anchor_of(events.set, last_line_beat);
+  long last_line_beat = kNever;
+  if (first_count > 0) {
+    if (begin / kLine <= static_cast<long>(b.txc.cycles.size())) last_line_beat = b.txc.cycles[begin / kLine - 1];
+    b.require(last_line_beat != kNever, inputs + ": the first run's last line beat was never transferred");
+  }
+
+  // Without a line beat before the start the set alone is the anchor
+  const long anchor = first_count > 0 ? anchor_of(events.set, last_line_beat) : events.set;
   const long from_anchor = events.event - anchor;
 
   // Count the superframes of the second run before its stop or switch
@@ -324,8 +330,10 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   std::string content = compare_runs(b, setup.framer, {0, begin}, {repeat(profile, first_count), second});
 
   // Print and check
-  std::string where = "first run of " + superframes_text(first_rule) + " ends with line beat " +
-                      std::to_string(begin / kLine - 1) + " in cycle " + std::to_string(last_line_beat);
+  std::string where = first_count == 0 ? std::string("first run sent nothing")
+                                       : "first run of " + superframes_text(first_count - 1) + " ends with line beat " +
+                                             std::to_string(begin / kLine - 1) + " in cycle " +
+                                             std::to_string(last_line_beat);
   std::string verdict = seen == rule ? "as the rule"
                         : from_anchor > kWindowCycles ? "deviation after the window"
                                                       : "deviation in the window";
@@ -338,7 +346,8 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
               inputs.c_str(), events.set, event_name.c_str(), events.event,
               signed_text(events.event - events.set).c_str(), signed_text(from_anchor).c_str(), where.c_str(),
               join(deciding).c_str(), superframes_text(rule).c_str(), superframes_text(seen).c_str(), verdict.c_str());
-  const std::string failure = inputs + ", S " + std::to_string(events.set) + ", L " + std::to_string(last_line_beat) +
+  const std::string failure = inputs + ", S " + std::to_string(events.set) + ", L " +
+                              (first_count > 0 ? std::to_string(last_line_beat) : std::string("none")) +
                               ", " + event_name + " C " + std::to_string(events.event) + ": expected ";
   b.check(content.empty(), failure + "the line to match the model, seen " + content);
   b.check(seen <= rule, failure + "at most " + superframes_text(rule) + " before the stop, seen " +
@@ -354,7 +363,8 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
     ++tally.deviations;
     tally.latest_deviation = std::max(tally.latest_deviation, from_anchor);
     tally.latest_from_set = std::max(tally.latest_from_set, events.event - events.set);
-    tally.latest_from_last_beat = std::max(tally.latest_from_last_beat, events.event - last_line_beat);
+    if (first_count > 0)
+      tally.latest_from_last_beat = std::max(tally.latest_from_last_beat, events.event - last_line_beat);
   }
   if (b.errors != errors) ++tally.failed;
 }
@@ -604,6 +614,61 @@ void full_rate_sweep(Bench& b, const Options&) {
   tally.report("full rate");
 }
 
+// Empty first run
+
+// Superframes of the first run that the line shows, with the second run after them, or -1
+int first_run_seen(const Bench& b, const StartSetup& setup, int most) {
+  const czf::Profile& profile = *setup.profile;
+  for (int count = 0; count <= most; ++count) {
+    const long begin = round_up(count * superframe_bits(profile));
+    RunWant second;
+    second.tail = &profile;
+    if (compare_runs(b, setup.framer, {0, begin}, {repeat(profile, count), second}).empty()) return count;
+  }
+  return -1;
+}
+
+// Payload is offered every cycle. A set starts the side, a clear two cycles later cuts the run at
+// its own start while the side takes payload beats, and a set two cycles after that clear starts
+// the second run on the four beats that the side holds by then. The second clear completes
+// event_after cycles after that set.
+void empty_run_trial(Bench& b, const StartSetup& setup, long event_after, Tally& tally) {
+  Clock clock{b};
+  start_fresh(b, setup.framer, {setup.profile});
+  Events events;
+
+  // Offer payload, then set, clear, set and clear
+  offer(b, -1);
+  clock.write(kRegCtrl, 1);
+  events.first_clear = clock.write(kRegCtrl, 0);
+  events.set = clock.write(kRegCtrl, 1);
+  clock.run_to(events.set + event_after - 1);
+  events.event = clock.write(kRegCtrl, 0);
+  finish(clock, setup, events);
+
+  // Check that the first run sent nothing
+  std::string taken;
+  for (size_t beat = 0; beat < 6 && beat < b.txp.cycles.size(); ++beat)
+    taken += (taken.empty() ? "S" : ", S") + signed_text(b.txp.cycles[beat] - events.set);
+  const std::string inputs = "clear at S+" + std::to_string(event_after) + ", payload beats taken at " + taken;
+  const int first_seen = first_run_seen(b, setup, 4);
+  b.require(first_seen <= 0, inputs + ": the first clear completes in cycle " + std::to_string(events.first_clear) +
+                                 " and the first run sent " + superframes_text(first_seen - 1) +
+                                 ", so the trial cannot start from an empty run");
+  events.first_superframes = 0;
+  judge(b, setup, events, inputs, tally);
+}
+
+void after_empty_run(Bench& b, const Options&) {
+  czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
+  StartSetup setup{&profile, nullptr, framer_with_len(32)};
+  std::printf("  %s, first run cut at its start, second run on four queued beats\n",
+              describe(profile, setup.framer).c_str());
+  Tally tally;
+  for (long after = 2; after <= 8; ++after) empty_run_trial(b, setup, after, tally);
+  tally.report("after an empty run");
+}
+
 }  // namespace
 
 const std::vector<TestCase>& tx_start_tests() {
@@ -618,6 +683,7 @@ const std::vector<TestCase>& tx_start_tests() {
       {"tx_start_full_rate_sweep", full_rate_sweep, true, 1000000, Build::kLayout},
       {"tx_start_stalled_clear_sweep", stopping_stalled<false>, true, 2000000, Build::kLayout},
       {"tx_start_stalled_select_sweep", stopping_stalled<true>, true, 2000000, Build::kLayout},
+      {"tx_start_after_empty_run", after_empty_run, true, 200000, Build::kLayout},
   };
   return tests;
 }
