@@ -10,8 +10,9 @@ TOP_TB_SRCS := $(TOP_TB_DIR)/bench.cc $(TOP_TB_DIR)/main.cc $(TOP_TB_DIR)/tests_
   $(TOP_TB_DIR)/tests_rx_hold.cc \
   $(TOP_TB_DIR)/tests_tx_boundary.cc \
   $(TOP_TB_DIR)/tests_tx_start.cc \
-  $(TOP_TB_DIR)/tests_tx_resume.cc
-TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h
+  $(TOP_TB_DIR)/tests_tx_resume.cc \
+  $(TOP_TB_DIR)/tx_runs.cc
+TOP_TB_HDRS := $(TOP_TB_DIR)/bench.h $(TOP_TB_DIR)/tests.h $(TOP_TB_DIR)/tx_runs.h
 TOP_TB_RTL = $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.svh')
 
 # Simulation twins of the formal properties, bound into both top builds

@@ -2,12 +2,12 @@
 
 #include <algorithm>
 #include <cstdio>
-#include <limits>
 #include <string>
 #include <vector>
 
 #include "Vtop.h"
 #include "tests.h"
+#include "tx_runs.h"
 
 namespace top_tb {
 namespace {
@@ -23,137 +23,10 @@ enum class Anchor {
 constexpr Anchor kAnchor = Anchor::kSwitchDone;
 constexpr long kResumeWindow = 1;
 
-constexpr long kSettleLimit = 20000;
-constexpr long kNever = std::numeric_limits<long>::max();
 constexpr int kOldSlot = 1;
 constexpr int kNewSlot = 2;
 
-long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
-
-long payload_per_superframe(const czf::Profile& profile, const czf::FramerSettings& framer) {
-  return 8L * profile.k() - framer.aw_len;
-}
-
-std::string describe(const czf::Profile& profile) {
-  return "Z " + std::to_string(profile.z) + ", mb " + std::to_string(profile.mb) + ", nb " +
-         std::to_string(profile.nb) + " (superframe " + std::to_string(8L * profile.n()) + " line bits)";
-}
-
-std::string join(const std::vector<long>& values) {
-  std::string text;
-  for (long value : values) text += (text.empty() ? "" : ", ") + std::to_string(value);
-  return text.empty() ? "none" : text;
-}
-
 std::string signed_offset(long offset) { return (offset < 0 ? "D" : "D+") + std::to_string(offset); }
-
-void offer(Bench& b, long count) {
-  b.txp.limit = count < 0 ? -1 : b.txp.offered + count;
-  b.txp.on = true;
-}
-
-long beats_taken(const Bench& b) { return static_cast<long>(b.txp.taken.size()) / kLine; }
-
-long transfer_cycle(const Bench& b, long bit) {
-  size_t beat = static_cast<size_t>(bit / kLine);
-  return beat < b.txp.cycles.size() ? b.txp.cycles[beat] : kNever;
-}
-
-bool wait_tx_idle(Bench& b, long limit) {
-  long end = b.cycle + limit;
-  while (b.cycle < end)
-    if (b.read(kRegStatus) & kStTxIdle) return true;
-  return false;
-}
-
-bool wait_switch_done(Bench& b, long limit) {
-  long end = b.cycle + limit;
-  while (b.cycle < end)
-    if (!(b.read(kRegStatus) & kStTxSwitchPending)) return true;
-  return false;
-}
-
-// Wait until every offered beat is taken and the line has been quiet for 64 cycles
-void wait_line_stalled(Bench& b) {
-  b.require(b.wait_for([&] { return !b.txp.valid && b.txp.offered >= b.txp.limit; }, kSettleLimit),
-            "the offered payload beats were not all taken (" + b.describe() + ")");
-  size_t beats = b.txc.cycles.size();
-  long quiet_since = b.cycle;
-  long end = b.cycle + kSettleLimit;
-  while (b.cycle - quiet_since < 64) {
-    b.require(b.cycle < end, "the line never stalled for the missing payload");
-    b.tick();
-    if (b.txc.cycles.size() != beats) {
-      beats = b.txc.cycles.size();
-      quiet_since = b.cycle;
-    }
-  }
-}
-
-// Expected content of one run of the line: the listed superframes, then as many of the tail
-// profile as the line shows, at least tail_min of them
-struct RunWant {
-  std::vector<const czf::Profile*> superframes;
-  const czf::Profile* tail = nullptr;
-  int tail_min = 0;
-};
-
-// Compare the runs recorded since the records were cleared with the model and describe the first
-// difference. Run r starts at line bit starts[r] and takes the payload from the first whole beat
-// after the one that the run before it used last.
-std::string compare_runs(Bench& b, const czf::FramerSettings& framer, const std::vector<long>& starts,
-                         const std::vector<RunWant>& wants) {
-  const Bits& line = b.txc.line;
-  const Bits& payload = b.txp.taken;
-  long payload_at = 0;
-  for (size_t r = 0; r < starts.size(); ++r) {
-    const long begin = starts[r];
-    const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
-    const std::string run = starts.size() > 1 ? "run " + std::to_string(r) + ": " : "";
-    std::vector<long> seen;
-    for (long mark : b.txc.marks)
-      if (mark >= begin && mark < end) seen.push_back(mark);
-
-    // Lay out the expected superframes
-    const RunWant& want = wants[r];
-    std::vector<const czf::Profile*> sequence = want.superframes;
-    if (want.tail)
-      while (sequence.size() < seen.size() || sequence.size() < want.superframes.size() + want.tail_min)
-        sequence.push_back(want.tail);
-    std::vector<long> expect;
-    long at = begin;
-    for (const czf::Profile* profile : sequence) {
-      expect.push_back(at);
-      at += 8L * profile->n();
-    }
-    if (seen != expect)
-      return run + "superframes start at line bits " + join(seen) + ", expected " + join(expect);
-    if (end != round_up(at))
-      return run + "line ends at bit " + std::to_string(end) + ", expected " + std::to_string(round_up(at));
-
-    // Compare every line bit with the model
-    at = begin;
-    for (size_t s = 0; s < sequence.size(); ++s) {
-      const czf::Profile& profile = *sequence[s];
-      long need = payload_per_superframe(profile, framer);
-      if (payload_at + need > static_cast<long>(payload.size()))
-        return run + "superframe " + std::to_string(s) + " needs payload up to bit " +
-               std::to_string(payload_at + need) + ", " + std::to_string(payload.size()) + " bits were taken";
-      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
-      Bits model = czf::tx_superframe(profile, framer, chunk);
-      for (size_t bit = 0; bit < model.size(); ++bit)
-        if (model[bit] != line[at + static_cast<long>(bit)])
-          return run + "superframe " + std::to_string(s) + " at line bit " + std::to_string(at) +
-                 " differs from the model first at line bit " + std::to_string(at + static_cast<long>(bit));
-      at += static_cast<long>(model.size());
-      payload_at += need;
-    }
-    for (long bit = at; bit < end; ++bit)
-      if (line[bit]) return run + "nonzero line bit " + std::to_string(bit) + " after the last superframe";
-    payload_at = round_up(payload_at);
-  }
-  return "";
-}
 
 enum class Event { kNone, kClear, kSelect, kReadIrqStatus, kReadStatus };
 
@@ -208,13 +81,8 @@ struct Window {
   bool settled() const { return switch_done >= 0 && (hold_from_bits < 0 || hold_end >= 0); }
 
   long access(bool write, uint16_t addr, uint32_t data, bool& error, uint32_t* read_data = nullptr) {
-    b.apb_start(write, addr, data);
-    long done = -1;
-    while (b.apb_busy()) {
-      step();
-      done = b.cycle - 1;
-    }
-    ApbResult result = b.apb_finish();
+    ApbResult result;
+    long done = timed_access(b, write, addr, data, [this] { step(); }, result);
     error = result.error;
     if (read_data) *read_data = result.data;
     return done;
@@ -246,20 +114,11 @@ Trial run_trial(Bench& b, const Plan& plan, Event event, long calibrated, long o
   const long switch_bit = plan.switch_after * 8L * old_profile.n();
   Trial trial;
 
-  // Reset and load the profiles, the old one active
-  b.txp.on = false;
-  b.txp.limit = -1;
-  b.txp.gap = 0.0;
-  b.txc.stall = 0.0;
-  b.txc.hold = false;
-  b.reset_and_wait_ready();
-  b.write_framer(plan.framer);
-  use_profile(b, kOldSlot, old_profile, true, false);
-  use_profile(b, kNewSlot, *plan.new_profile, false, false);
+  // Reset and load the profiles, the old one active, and enable the switch interrupt
+  start_fresh(b, plan.framer, {&old_profile, plan.new_profile});
   b.write(kRegIrqStatus, kIrqAll);
   b.write(kRegIrqEnable, kIrqTxSwitchDone);
   b.require(b.top()->irq == 0, "irq high before the switch");
-  b.clear_records();
 
   // Bring the side to the select
   const long old_beats = plan.switch_after * old_payload / kLine;
@@ -435,17 +294,6 @@ Resume locate(Bench& b, const Plan& plan, const Trial& trial) {
   return where;
 }
 
-// New superframes before the boundary at which a clear or a select completing in cycle event acts by
-// the transfer rule, with every beat counted at its own transfer cycle
-int rule_superframes(const Bench& b, long new_base, long new_payload, long event, bool select) {
-  int rule = 0;
-  while (true) {
-    const long decided = transfer_cycle(b, new_base + rule * new_payload);
-    if (select ? event < decided : event <= decided) return rule;
-    ++rule;
-  }
-}
-
 void sweep(Bench& b, const Plan& plan, Event event, const Calibration& calibration, const std::vector<long>& offsets,
            Sweep& result) {
   const czf::Profile& old_profile = *plan.old_profile;
@@ -500,7 +348,7 @@ void sweep(Bench& b, const Plan& plan, Event event, const Calibration& calibrati
       std::printf("  %s: select %s\n", prefix_text.c_str(), trial.event_refused ? "refused" : "accepted");
       continue;
     }
-    const int rule = rule_superframes(b, where.new_base, new_payload, c, event == Event::kSelect);
+    const int rule = rule_boundary(b, where.new_base, new_payload, c, event == Event::kSelect) + 1;
 
     // Find the boundary the side stopped or switched at
     int seen = -1;
@@ -559,6 +407,11 @@ void summary(const std::vector<Sweep>& sweeps) {
                 kResumeWindow, bad, trials);
 }
 
+void print_switch(const czf::Profile& old_profile, const czf::Profile& new_profile, const std::string& note) {
+  std::printf("  old %s, new %s, AW_LEN 32%s\n", describe(old_profile).c_str(), describe(new_profile).c_str(),
+              note.c_str());
+}
+
 // Read IRQ_STATUS and STATUS from D-1 to D+1 of repeated runs, to tie D found on irq to the registers
 void check_switch_done_cycle(Bench& b, const Plan& plan) {
   const long calibrated = calibrate(b, plan, "register reads").switch_done;
@@ -586,8 +439,7 @@ void check_switch_done_cycle(Bench& b, const Plan& plan) {
 void clear_z23_to_z22(Bench& b, const Options&) {
   czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
   czf::Profile new_profile = make_profile(22, 4, 8, 2, b.data_rng);
-  std::printf("  old %s, new %s, AW_LEN 32, payload every cycle\n", describe(old_profile).c_str(),
-              describe(new_profile).c_str());
+  print_switch(old_profile, new_profile, ", payload every cycle");
   std::vector<Sweep> sweeps;
   for (int after : {4, 3}) {
     Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kFlowing, after};
@@ -605,7 +457,7 @@ template <Event kEvent>
 void loaded_beats(Bench& b, const Options&) {
   czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
   czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
-  std::printf("  old %s, new %s, AW_LEN 32\n", describe(old_profile).c_str(), describe(new_profile).c_str());
+  print_switch(old_profile, new_profile, "");
   std::vector<Sweep> sweeps;
   for (int after : {4, 3}) {
     for (long loaded = 1; loaded <= (after == 4 ? 4 : 3); ++loaded) {
@@ -638,8 +490,7 @@ void start_while_pending(Bench& b, const Options&) {
 void line_stalled(Bench& b, const Options&) {
   czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
   czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
-  std::printf("  old %s, new %s, AW_LEN 32, payload every cycle\n", describe(old_profile).c_str(),
-              describe(new_profile).c_str());
+  print_switch(old_profile, new_profile, ", payload every cycle");
   std::vector<Sweep> sweeps;
   for (long hold : {0L, 4L, 50L, 200L}) {
     Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kFlowing, 4, 0, hold};
@@ -709,7 +560,7 @@ void load_sweep(Bench& b, const Plan& plan, const Calibration& calibration, cons
     b.require(!set || s < d, inputs + ": the set completes after the switch");
 
     // Find the outcome that the transfer rule gives without the window
-    const int rule = rule_superframes(b, where.new_base, new_payload, c, false);
+    const int rule = rule_boundary(b, where.new_base, new_payload, c, false) + 1;
     const bool cancels = rule > 0 && s <= transfer_cycle(b, where.new_base + rule * new_payload - 1);
     const LoadOutcome by_rule{true, set && cancels ? -1 : rule};
 
@@ -737,8 +588,7 @@ void load_sweep(Bench& b, const Plan& plan, const Calibration& calibration, cons
 void clear_set_during_load(Bench& b, const Options&) {
   czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
   czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
-  std::printf("  old %s, new %s, AW_LEN 32, payload every cycle\n", describe(old_profile).c_str(),
-              describe(new_profile).c_str());
+  print_switch(old_profile, new_profile, ", payload every cycle");
   Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kFlowing, 3};
   const Calibration calibration = calibrate(b, plan, "load");
   std::vector<Sweep> sweeps;
@@ -757,8 +607,7 @@ void clear_set_during_load(Bench& b, const Options&) {
 void pending_with_queued_beats(Bench& b, const Options&) {
   czf::Profile old_profile = make_profile(23, 4, 8, 2, b.data_rng);
   czf::Profile new_profile = make_profile(16, 4, 8, 2, b.data_rng);
-  std::printf("  old %s, new %s, AW_LEN 32, stopped after old superframe 3\n", describe(old_profile).c_str(),
-              describe(new_profile).c_str());
+  print_switch(old_profile, new_profile, ", stopped after old superframe 3");
   std::vector<Sweep> sweeps;
   for (long extra : {2L, 4L}) {
     Plan plan{&old_profile, &new_profile, framer_with_len(32), Feed::kLeftover, 4};

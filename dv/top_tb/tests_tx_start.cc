@@ -3,12 +3,12 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
-#include <limits>
 #include <string>
 #include <vector>
 
 #include "Vtop.h"
 #include "tests.h"
+#include "tx_runs.h"
 
 namespace top_tb {
 namespace {
@@ -21,44 +21,7 @@ enum class Anchor { kSet, kLastLineBeat, kLater };
 constexpr Anchor kAnchor = Anchor::kLater;
 constexpr long kWindowCycles = 4;
 
-constexpr long kSettleLimit = 20000;
-constexpr long kNever = std::numeric_limits<long>::max();
-
-long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
-
-long payload_per_superframe(const czf::Profile& profile, const czf::FramerSettings& framer) {
-  return 8L * profile.k() - framer.aw_len;
-}
-
-long superframe_bits(const czf::Profile& profile) { return 8L * profile.n(); }
-
-std::string describe(const czf::Profile& profile, const czf::FramerSettings& framer) {
-  return "Z " + std::to_string(profile.z) + ", mb " + std::to_string(profile.mb) + ", nb " +
-         std::to_string(profile.nb) + ", AW_LEN " + std::to_string(framer.aw_len) + " (superframe " +
-         std::to_string(superframe_bits(profile)) + " line bits, " +
-         std::to_string(payload_per_superframe(profile, framer)) + " payload bits)";
-}
-
-std::string join(const std::vector<long>& values) {
-  std::string text;
-  for (long value : values) text += (text.empty() ? "" : ", ") + std::to_string(value);
-  return text.empty() ? "none" : text;
-}
-
 std::string signed_text(long value) { return (value >= 0 ? "+" : "") + std::to_string(value); }
-
-// Offer exactly count more payload beats, or one every cycle from now on when count is negative
-void offer(Bench& b, long count) {
-  b.txp.limit = count < 0 ? -1 : b.txp.offered + count;
-  b.txp.on = true;
-}
-
-long beats_taken(const Bench& b) { return static_cast<long>(b.txp.cycles.size()); }
-
-long transfer_cycle(const Bench& b, long bit) {
-  size_t beat = static_cast<size_t>(bit / kLine);
-  return beat < b.txp.cycles.size() ? b.txp.cycles[beat] : kNever;
-}
 
 // Clock that releases a held line in a chosen cycle, whatever wait is running then
 struct Clock {
@@ -85,21 +48,12 @@ struct Clock {
   }
 
   // Write and return the cycle of its completing edge
-  long write(uint16_t addr, uint32_t data) {
-    b.apb_start(true, addr, data);
-    long done = -1;
-    while (b.apb_busy()) {
-      tick();
-      done = b.cycle - 1;
-    }
-    b.check(!b.apb_finish().error, "write of " + hex(data) + " to " + hex(addr) + " got pslverr");
-    return done;
-  }
+  long write(uint16_t addr, uint32_t data) { return timed_write(b, addr, data, [this] { tick(); }); }
 
   uint32_t status() {
-    b.apb_start(false, kRegStatus, 0);
-    while (b.apb_busy()) tick();
-    return b.apb_finish().data;
+    ApbResult result;
+    timed_access(b, false, kRegStatus, 0, [this] { tick(); }, result);
+    return result.data;
   }
   bool wait_status(uint32_t mask, uint32_t value, long limit) {
     long end = b.cycle + limit;
@@ -108,103 +62,6 @@ struct Clock {
     return false;
   }
 };
-
-// Reset, write the framer settings and load the profiles into slots 1 on, the first one active
-void start_fresh(Bench& b, const czf::FramerSettings& framer, const std::vector<const czf::Profile*>& profiles) {
-  b.txp.on = false;
-  b.txp.limit = -1;
-  b.txp.gap = 0.0;
-  b.txc.stall = 0.0;
-  b.txc.hold = false;
-  b.reset_and_wait_ready();
-  b.write_framer(framer);
-  for (size_t i = 0; i < profiles.size(); ++i)
-    if (profiles[i]) use_profile(b, static_cast<int>(i) + 1, *profiles[i], i == 0, false);
-  b.clear_records();
-}
-
-// Expected content of one run: the listed superframes, then as many of the tail profile as the
-// line shows, at least tail_min of them
-struct RunWant {
-  std::vector<const czf::Profile*> superframes;
-  const czf::Profile* tail = nullptr;
-  int tail_min = 0;
-};
-
-RunWant repeat(const czf::Profile& profile, int count) {
-  RunWant want;
-  want.superframes.assign(std::max(count, 0), &profile);
-  return want;
-}
-
-// Compare the recorded runs with the model and describe the first difference. Run r starts at line
-// bit starts[r], and takes the payload from the beat after the last one the run before it used.
-std::string compare_runs(const Bench& b, const czf::FramerSettings& framer, const std::vector<long>& starts,
-                         const std::vector<RunWant>& wants) {
-  const Bits& line = b.txc.line;
-  const Bits& payload = b.txp.taken;
-  long payload_at = 0;
-  for (size_t r = 0; r < starts.size(); ++r) {
-    const long begin = starts[r];
-    const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
-    const std::string run = "run " + std::to_string(r) + ": ";
-    if (end > static_cast<long>(line.size()))
-      return run + "line ends at bit " + std::to_string(line.size()) + " before the next run at " + std::to_string(end);
-    std::vector<long> seen;
-    for (long mark : b.txc.marks)
-      if (mark >= begin && mark < end) seen.push_back(mark);
-
-    // Lay out the expected superframes
-    const RunWant& want = wants[r];
-    std::vector<const czf::Profile*> sequence = want.superframes;
-    if (want.tail)
-      while (sequence.size() < seen.size() || sequence.size() < want.superframes.size() + want.tail_min)
-        sequence.push_back(want.tail);
-    std::vector<long> expect;
-    long at = begin;
-    for (const czf::Profile* profile : sequence) {
-      expect.push_back(at);
-      at += superframe_bits(*profile);
-    }
-    if (seen != expect) return run + "superframes start at line bits " + join(seen) + ", expected " + join(expect);
-    if (end != begin + round_up(at - begin))
-      return run + "line ends at bit " + std::to_string(end) + ", expected " +
-             std::to_string(begin + round_up(at - begin));
-
-    // Compare every line bit with the model on the payload taken
-    at = begin;
-    for (size_t s = 0; s < sequence.size(); ++s) {
-      const czf::Profile& profile = *sequence[s];
-      long need = payload_per_superframe(profile, framer);
-      if (payload_at + need > static_cast<long>(payload.size()))
-        return run + "superframe " + std::to_string(s) + " needs payload up to bit " +
-               std::to_string(payload_at + need) + ", " + std::to_string(payload.size()) + " bits were taken";
-      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
-      Bits model = czf::tx_superframe(profile, framer, chunk);
-      for (size_t bit = 0; bit < model.size(); ++bit)
-        if (model[bit] != line[at + static_cast<long>(bit)])
-          return run + "superframe " + std::to_string(s) + " at line bit " + std::to_string(at) +
-                 " differs from the model first at line bit " + std::to_string(at + static_cast<long>(bit));
-      at += static_cast<long>(model.size());
-      payload_at += need;
-    }
-    for (long bit = at; bit < end; ++bit)
-      if (line[bit]) return run + "nonzero line bit " + std::to_string(bit) + " after the last superframe";
-    payload_at = round_up(payload_at);
-  }
-  return "";
-}
-
-// Boundary at which a clear (or a select) completing in cycle event acts by the transfer rule, in a
-// run whose payload starts at first_bit. Boundary -1 is the start of the run, boundary j the end of
-// its superframe j. Every beat counts at its own transfer cycle, also one taken before the start.
-// In the transfer cycle itself a clear still acts at the boundary and a select at the one after.
-int rule_boundary(const Bench& b, long first_bit, long payload_bits, long event, bool select) {
-  for (int boundary = -1;; ++boundary) {
-    long transfer = transfer_cycle(b, first_bit + (boundary + 1) * payload_bits);
-    if (select ? event < transfer : event <= transfer) return boundary;
-  }
-}
 
 std::string superframes_text(int boundary) {
   return std::to_string(boundary + 1) + (boundary == 0 ? " superframe" : " superframes");
@@ -498,22 +355,14 @@ void print_stopping(const StartSetup& setup) {
   std::printf("  T is the transfer of the first run's last payload beat\n");
 }
 
-// Set three cycles after T, clear four cycles after the set
-void stopping_ready_single(Bench& b, const Options&) {
+// Set three cycles after T, clear from kFirst to kLast cycles after the set
+template <long kFirst, long kLast>
+void stopping_ready(Bench& b, const Options&) {
   czf::Profile profile = make_profile(25, 4, 8, 2, b.data_rng);
   StartSetup setup{&profile, nullptr, framer_with_len(32)};
   print_stopping(setup);
   Tally tally;
-  stopping_trial(b, setup, StoppingPlan{}, tally, "");
-  tally.report("stopping, line ready");
-}
-
-void stopping_ready_sweep(Bench& b, const Options&) {
-  czf::Profile profile = make_profile(25, 4, 8, 2, b.data_rng);
-  StartSetup setup{&profile, nullptr, framer_with_len(32)};
-  print_stopping(setup);
-  Tally tally;
-  for (long after = 2; after <= 16; ++after) {
+  for (long after = kFirst; after <= kLast; ++after) {
     StoppingPlan plan;
     plan.event_after = after;
     stopping_trial(b, setup, plan, tally, "");
@@ -595,22 +444,15 @@ void print_full_rate(const StartSetup& setup) {
               kFullRateSuperframes - 1);
 }
 
-void full_rate_single(Bench& b, const Options&) {
+// Set kSetFirst to kSetLast cycles after T, clear kClearFirst to kClearLast cycles after the set
+template <long kSetFirst, long kSetLast, long kClearFirst, long kClearLast>
+void full_rate(Bench& b, const Options&) {
   czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
   StartSetup setup{&profile, nullptr, framer_with_len(32)};
   print_full_rate(setup);
   Tally tally;
-  full_rate_trial(b, setup, 2, 5, tally);
-  tally.report("full rate");
-}
-
-void full_rate_sweep(Bench& b, const Options&) {
-  czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
-  StartSetup setup{&profile, nullptr, framer_with_len(32)};
-  print_full_rate(setup);
-  Tally tally;
-  for (long set_after = 2; set_after <= 4; ++set_after)
-    for (long after = 2; after <= 20; ++after) full_rate_trial(b, setup, set_after, after, tally);
+  for (long set_after = kSetFirst; set_after <= kSetLast; ++set_after)
+    for (long after = kClearFirst; after <= kClearLast; ++after) full_rate_trial(b, setup, set_after, after, tally);
   tally.report("full rate");
 }
 
@@ -677,10 +519,10 @@ const std::vector<TestCase>& tx_start_tests() {
       {"tx_start_leftover_z16_aw63", leftover_case<16, 63, 4>, true, 1000000, Build::kLayout},
       {"tx_start_leftover_z25_aw32", leftover_case<25, 32, 4>, true, 1000000, Build::kLayout},
       {"tx_start_leftover_z25_aw96", leftover_case<25, 96, 4>, true, 1000000, Build::kLayout},
-      {"tx_start_stopping_ready_clear_s4", stopping_ready_single, true, 100000, Build::kLayout},
-      {"tx_start_stopping_ready_sweep", stopping_ready_sweep, true, 1000000, Build::kLayout},
-      {"tx_start_full_rate_clear_s5", full_rate_single, true, 100000, Build::kLayout},
-      {"tx_start_full_rate_sweep", full_rate_sweep, true, 1000000, Build::kLayout},
+      {"tx_start_stopping_ready_clear_s4", stopping_ready<4, 4>, true, 100000, Build::kLayout},
+      {"tx_start_stopping_ready_sweep", stopping_ready<2, 16>, true, 1000000, Build::kLayout},
+      {"tx_start_full_rate_clear_s5", full_rate<2, 2, 5, 5>, true, 100000, Build::kLayout},
+      {"tx_start_full_rate_sweep", full_rate<2, 4, 2, 20>, true, 1000000, Build::kLayout},
       {"tx_start_stalled_clear_sweep", stopping_stalled<false>, true, 2000000, Build::kLayout},
       {"tx_start_stalled_select_sweep", stopping_stalled<true>, true, 2000000, Build::kLayout},
       {"tx_start_after_empty_run", after_empty_run, true, 200000, Build::kLayout},

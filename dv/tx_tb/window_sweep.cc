@@ -228,6 +228,17 @@ bool settle_after(Bench& bench, bool select) {
   return !bench.failed();
 }
 
+// Raise a clear or a select that completes at the top in cycle request, and wait for the stop or the hold
+void raise_request(Bench& bench, long request, bool select) {
+  step_to(bench, request + (select ? kSelectLag : kControlLag));
+  if (select) {
+    bench.dut()->tx_hold = 1;
+  } else {
+    bench.dut()->tx_enable = 0;
+  }
+  settle_after(bench, select);
+}
+
 // Stop a held side at its switch boundary
 void stop_held(Bench& bench, const WindowProfile& profile) {
   bench.broadcast(profile.code);
@@ -308,13 +319,7 @@ StepSeen run_start_step(VerilatedContext* context, const StartPoint& point, bool
   // Raise the swept request
   StepSeen step;
   step.request = set_cycle + offset;
-  step_to(*bench, step.request + (select ? kSelectLag : kControlLag));
-  if (select) {
-    bench->dut()->tx_hold = 1;
-  } else {
-    bench->dut()->tx_enable = 0;
-  }
-  settle_after(*bench, select);
+  raise_request(*bench, step.request, select);
 
   // Find the anchor
   const long last_line_beat = round_up(first_superframes * sf_line_bits(profile)) / kLineW - 1;
@@ -363,13 +368,7 @@ StepSeen run_resume_step(VerilatedContext* context, const ResumePoint& point, bo
 
   // Raise the swept request
   step.request = done_cycle + offset;
-  step_to(*bench, step.request + (select ? kSelectLag : kControlLag));
-  if (select) {
-    bench->dut()->tx_hold = 1;
-  } else {
-    bench->dut()->tx_enable = 0;
-  }
-  settle_after(*bench, select);
+  raise_request(*bench, step.request, select);
   if (bench->failed()) {
     step.error = bench->error();
     return step;
@@ -437,6 +436,17 @@ std::string largest_text(const Tally& tally) {
   return tally.deviations == 0 ? "none off" : "latest off at " + offset_text(tally.largest);
 }
 
+// Clears and selects of one queue depth
+struct QueueTally {
+  Tally clear;
+  Tally select;
+
+  void add(bool is_select, const StepSeen& step) { (is_select ? select : clear).add(step); }
+  std::string text(int queued) const {
+    return " q" + std::to_string(queued) + " clear " + largest_text(clear) + ", select " + largest_text(select) + ";";
+  }
+};
+
 // Pick the queue depths. A queue shorter than a superframe's payload decides
 // no boundary past the start, so long superframes take 0, 1 and 4 beats only.
 std::vector<int> queue_depths(const WindowProfile& profile) {
@@ -475,8 +485,7 @@ SweepResult start_window_sweep(VerilatedContext* context, const std::string& sui
         for (int queued : queue_depths(profile)) {
           StartPoint point{&profile, &stall, queued, set,
                            seed + "_" + profile.tag + "_" + stall.tag + "_q" + std::to_string(queued)};
-          Tally clear_tally;
-          Tally select_tally;
+          QueueTally tally;
           std::vector<long> offsets = {kWriteSpacing};
           for (int select = 0; select < 2; select++) {
             for (size_t i = 0; i < offsets.size(); i++) {
@@ -488,12 +497,11 @@ SweepResult start_window_sweep(VerilatedContext* context, const std::string& sui
               std::string inputs = profile.tag + ", " + stall.tag + " line, " + beats_text(queued) + " queued, " +
                                    set_name(set) + ", " + (select ? "select" : "clear") + " at S + " +
                                    std::to_string(offset);
-              (select ? select_tally : clear_tally).add(step);
+              tally.add(select != 0, step);
               totals.add(profile.tag, stall.tag, step, inputs);
             }
           }
-          line += " q" + std::to_string(queued) + " clear " + largest_text(clear_tally) + ", select " +
-                  largest_text(select_tally) + ";";
+          line += tally.text(queued);
         }
         std::printf("%s:   start %s %s %s:%s\n", suite.c_str(), profile.tag.c_str(), stall.tag.c_str(),
                     set_name(set), line.c_str());
@@ -533,20 +541,18 @@ SweepResult resume_window_sweep(VerilatedContext* context, const std::string& su
       for (int queued = 0; queued <= kQueuedMax; queued++) {
         ResumePoint point{&from, &to, &stall, queued,
                           seed + "_" + to.tag + "_" + stall.tag + "_q" + std::to_string(queued)};
-        Tally clear_tally;
-        Tally select_tally;
+        QueueTally tally;
         for (int select = 0; select < 2; select++) {
           for (long offset = 0; offset <= kResumeWindow + kPastWindow; offset++) {
             StepSeen step = run_resume_step(context, point, select != 0, offset);
             std::string inputs = from.tag + " to " + to.tag + ", " + stall.tag + " line, " + beats_text(queued) +
                                  " offered in the hold, " + (select ? "select" : "clear") + " at D + " +
                                  std::to_string(offset);
-            (select ? select_tally : clear_tally).add(step);
+            tally.add(select != 0, step);
             totals.add(to.tag, stall.tag, step, inputs);
           }
         }
-        line += " q" + std::to_string(queued) + " clear " + largest_text(clear_tally) + ", select " +
-                largest_text(select_tally) + ";";
+        line += tally.text(queued);
       }
       std::printf("%s:   resume %s to %s %s:%s\n", suite.c_str(), from.tag.c_str(), to.tag.c_str(),
                   stall.tag.c_str(), line.c_str());
