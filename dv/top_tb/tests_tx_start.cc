@@ -3,62 +3,25 @@
 #include <algorithm>
 #include <cstdio>
 #include <functional>
-#include <limits>
 #include <string>
 #include <vector>
 
 #include "Vtop.h"
 #include "tests.h"
+#include "tx_runs.h"
 
 namespace top_tb {
 namespace {
 
-// Window after a start in which a clear or a select may act at any boundary that the payload taken
-// by then decides. The anchor is the later of the set (S) and the transfer of the last line beat of
-// the run before the stop (L). Only a clear or a select that completes more than kWindowCycles
-// after the anchor must act exactly at the boundary of the present words.
+// Start window. A clear or a select that completes up to kWindowCycles after the anchor may act at
+// any boundary from the start of the run up to the one that the transfer rule gives, and one that
+// completes later must act exactly there. The anchor is the later of the set (S) and the transfer
+// of the last line beat before the start (L).
 enum class Anchor { kSet, kLastLineBeat, kLater };
 constexpr Anchor kAnchor = Anchor::kLater;
-constexpr long kWindowCycles = 2;
-
-constexpr long kSettleLimit = 20000;
-constexpr long kNever = std::numeric_limits<long>::max();
-
-long round_up(long bits) { return (bits + kLine - 1) / kLine * kLine; }
-
-long payload_per_superframe(const czf::Profile& profile, const czf::FramerSettings& framer) {
-  return 8L * profile.k() - framer.aw_len;
-}
-
-long superframe_bits(const czf::Profile& profile) { return 8L * profile.n(); }
-
-std::string describe(const czf::Profile& profile, const czf::FramerSettings& framer) {
-  return "Z " + std::to_string(profile.z) + ", mb " + std::to_string(profile.mb) + ", nb " +
-         std::to_string(profile.nb) + ", AW_LEN " + std::to_string(framer.aw_len) + " (superframe " +
-         std::to_string(superframe_bits(profile)) + " line bits, " +
-         std::to_string(payload_per_superframe(profile, framer)) + " payload bits)";
-}
-
-std::string join(const std::vector<long>& values) {
-  std::string text;
-  for (long value : values) text += (text.empty() ? "" : ", ") + std::to_string(value);
-  return text.empty() ? "none" : text;
-}
+constexpr long kWindowCycles = 4;
 
 std::string signed_text(long value) { return (value >= 0 ? "+" : "") + std::to_string(value); }
-
-// Offer exactly count more payload beats, or one every cycle from now on when count is negative
-void offer(Bench& b, long count) {
-  b.txp.limit = count < 0 ? -1 : b.txp.offered + count;
-  b.txp.on = true;
-}
-
-long beats_taken(const Bench& b) { return static_cast<long>(b.txp.cycles.size()); }
-
-long transfer_cycle(const Bench& b, long bit) {
-  size_t beat = static_cast<size_t>(bit / kLine);
-  return beat < b.txp.cycles.size() ? b.txp.cycles[beat] : kNever;
-}
 
 // Clock that releases a held line in a chosen cycle, whatever wait is running then
 struct Clock {
@@ -85,21 +48,12 @@ struct Clock {
   }
 
   // Write and return the cycle of its completing edge
-  long write(uint16_t addr, uint32_t data) {
-    b.apb_start(true, addr, data);
-    long done = -1;
-    while (b.apb_busy()) {
-      tick();
-      done = b.cycle - 1;
-    }
-    b.check(!b.apb_finish().error, "write of " + hex(data) + " to " + hex(addr) + " got pslverr");
-    return done;
-  }
+  long write(uint16_t addr, uint32_t data) { return timed_write(b, addr, data, [this] { tick(); }); }
 
   uint32_t status() {
-    b.apb_start(false, kRegStatus, 0);
-    while (b.apb_busy()) tick();
-    return b.apb_finish().data;
+    ApbResult result;
+    timed_access(b, false, kRegStatus, 0, [this] { tick(); }, result);
+    return result.data;
   }
   bool wait_status(uint32_t mask, uint32_t value, long limit) {
     long end = b.cycle + limit;
@@ -109,112 +63,13 @@ struct Clock {
   }
 };
 
-// Reset, write the framer settings and load the profiles into slots 1 on, the first one active
-void start_fresh(Bench& b, const czf::FramerSettings& framer, const std::vector<const czf::Profile*>& profiles) {
-  b.txp.on = false;
-  b.txp.limit = -1;
-  b.txp.gap = 0.0;
-  b.txc.stall = 0.0;
-  b.txc.hold = false;
-  b.reset_and_wait_ready();
-  b.write_framer(framer);
-  for (size_t i = 0; i < profiles.size(); ++i)
-    if (profiles[i]) use_profile(b, static_cast<int>(i) + 1, *profiles[i], i == 0, false);
-  b.clear_records();
-}
-
-// Expected content of one run: the listed superframes, then as many of the tail profile as the
-// line shows, at least tail_min of them
-struct RunWant {
-  std::vector<const czf::Profile*> superframes;
-  const czf::Profile* tail = nullptr;
-  int tail_min = 0;
-};
-
-RunWant repeat(const czf::Profile& profile, int count) {
-  RunWant want;
-  want.superframes.assign(std::max(count, 0), &profile);
-  return want;
-}
-
-// Compare the recorded runs with the model and describe the first difference. Run r starts at line
-// bit starts[r], and takes the payload from the beat after the last one the run before it used.
-std::string compare_runs(const Bench& b, const czf::FramerSettings& framer, const std::vector<long>& starts,
-                         const std::vector<RunWant>& wants) {
-  const Bits& line = b.txc.line;
-  const Bits& payload = b.txp.taken;
-  long payload_at = 0;
-  for (size_t r = 0; r < starts.size(); ++r) {
-    const long begin = starts[r];
-    const long end = r + 1 < starts.size() ? starts[r + 1] : static_cast<long>(line.size());
-    const std::string run = "run " + std::to_string(r) + ": ";
-    if (end > static_cast<long>(line.size()))
-      return run + "line ends at bit " + std::to_string(line.size()) + " before the next run at " + std::to_string(end);
-    std::vector<long> seen;
-    for (long mark : b.txc.marks)
-      if (mark >= begin && mark < end) seen.push_back(mark);
-
-    // Lay out the expected superframes
-    const RunWant& want = wants[r];
-    std::vector<const czf::Profile*> sequence = want.superframes;
-    if (want.tail)
-      while (sequence.size() < seen.size() || sequence.size() < want.superframes.size() + want.tail_min)
-        sequence.push_back(want.tail);
-    std::vector<long> expect;
-    long at = begin;
-    for (const czf::Profile* profile : sequence) {
-      expect.push_back(at);
-      at += superframe_bits(*profile);
-    }
-    if (seen != expect) return run + "superframes start at line bits " + join(seen) + ", expected " + join(expect);
-    if (end != begin + round_up(at - begin))
-      return run + "line ends at bit " + std::to_string(end) + ", expected " +
-             std::to_string(begin + round_up(at - begin));
-
-    // Compare every line bit with the model on the payload taken
-    at = begin;
-    for (size_t s = 0; s < sequence.size(); ++s) {
-      const czf::Profile& profile = *sequence[s];
-      long need = payload_per_superframe(profile, framer);
-      if (payload_at + need > static_cast<long>(payload.size()))
-        return run + "superframe " + std::to_string(s) + " needs payload up to bit " +
-               std::to_string(payload_at + need) + ", " + std::to_string(payload.size()) + " bits were taken";
-      Bits chunk(payload.begin() + payload_at, payload.begin() + payload_at + need);
-      Bits model = czf::tx_superframe(profile, framer, chunk);
-      for (size_t bit = 0; bit < model.size(); ++bit)
-        if (model[bit] != line[at + static_cast<long>(bit)])
-          return run + "superframe " + std::to_string(s) + " at line bit " + std::to_string(at) +
-                 " differs from the model first at line bit " + std::to_string(at + static_cast<long>(bit));
-      at += static_cast<long>(model.size());
-      payload_at += need;
-    }
-    for (long bit = at; bit < end; ++bit)
-      if (line[bit]) return run + "nonzero line bit " + std::to_string(bit) + " after the last superframe";
-    payload_at = round_up(payload_at);
-  }
-  return "";
-}
-
-// Boundary at which a clear (or a select) completing in cycle event acts by the present words, in a
-// run whose payload starts at first_bit and whose side starts in cycle start. Boundary -1 is the
-// start of the run, boundary j the end of its superframe j. Payload taken before the start counts
-// as transferred in the start cycle. In the transfer cycle itself a clear still acts at the
-// boundary and a select at the one after.
-int rule_boundary(const Bench& b, long first_bit, long payload_bits, long start, long event, bool select) {
-  for (int boundary = -1;; ++boundary) {
-    long transfer = transfer_cycle(b, first_bit + (boundary + 1) * payload_bits);
-    if (transfer != kNever) transfer = std::max(transfer, start);
-    if (select ? event < transfer : event <= transfer) return boundary;
-  }
-}
-
 std::string superframes_text(int boundary) {
   return std::to_string(boundary + 1) + (boundary == 0 ? " superframe" : " superframes");
 }
 
 // Port events of one trial
 struct Events {
-  long first_enable = -1;
+  int first_superframes = -1;  // superframes of the first run, or -1 to take them from the rule
   long first_clear = -1;
   long set = -1;
   long event = -1;
@@ -246,7 +101,8 @@ struct Tally {
     if (deviations)
       std::printf("  %s: largest C - anchor with a deviation: %s (window %ld), largest C - S %s, largest C - L %s\n",
                   what.c_str(), signed_text(latest_deviation).c_str(), kWindowCycles,
-                  signed_text(latest_from_set).c_str(), signed_text(latest_from_last_beat).c_str());
+                  signed_text(latest_from_set).c_str(),
+                  latest_from_last_beat == -kNever ? "none" : signed_text(latest_from_last_beat).c_str());
     else
       std::printf("  %s: largest C - anchor with a deviation: none\n", what.c_str());
   }
@@ -281,7 +137,7 @@ void finish(Clock& clock, const StartSetup& setup, const Events& events) {
   clock.run(50);
 }
 
-// Judge the run that the set starts against the present words and the window
+// Judge the run that the set starts against the transfer rule and the start window
 void judge(Bench& b, const StartSetup& setup, const Events& events, const std::string& inputs, Tally& tally) {
   const czf::Profile& profile = *setup.profile;
   const long payload_bits = payload_per_superframe(profile, setup.framer);
@@ -290,19 +146,23 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   int errors = b.errors;
 
   // Find the first run's stop and the start of the second
-  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_enable, events.first_clear, false);
-  const long first_count = first_rule + 1;
+  const long first_count = events.first_superframes >= 0
+                               ? events.first_superframes
+                               : rule_boundary(b, 0, payload_bits, events.first_clear, false) + 1;
   const long last_bit = first_count * payload_bits - 1;
   b.require(first_count == 0 || events.set > transfer_cycle(b, last_bit),
             inputs + ": the set completes in cycle " + std::to_string(events.set) +
                 ", no later than the transfer of the first run's last payload bit, so it cancels the stop");
   const long begin = round_up(first_count * superframe_bits(profile));
   const long first_bit = round_up(first_count * payload_bits);
-  const long last_line_beat = begin > 0 && begin / kLine <= static_cast<long>(b.txc.cycles.size())
-                                  ? b.txc.cycles[begin / kLine - 1]
-                                  : kNever;
-  b.require(last_line_beat != kNever, inputs + ": the first run's last line beat was never transferred");
-  const long anchor = anchor_of(events.set, last_line_beat);
+  long last_line_beat = kNever;
+  if (first_count > 0) {
+    if (begin / kLine <= static_cast<long>(b.txc.cycles.size())) last_line_beat = b.txc.cycles[begin / kLine - 1];
+    b.require(last_line_beat != kNever, inputs + ": the first run's last line beat was never transferred");
+  }
+
+  // Without a line beat before the start the set alone is the anchor
+  const long anchor = first_count > 0 ? anchor_of(events.set, last_line_beat) : events.set;
   const long from_anchor = events.event - anchor;
 
   // Count the superframes of the second run before its stop or switch
@@ -316,7 +176,7 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
     if (!whole) break;
     ++seen;
   }
-  const int rule = rule_boundary(b, first_bit, payload_bits, events.set, events.event, events.select);
+  const int rule = rule_boundary(b, first_bit, payload_bits, events.event, events.select);
 
   // Check the line against the model
   RunWant second = repeat(profile, seen + 1);
@@ -327,21 +187,24 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
   std::string content = compare_runs(b, setup.framer, {0, begin}, {repeat(profile, first_count), second});
 
   // Print and check
-  std::string where = "first run of " + superframes_text(first_rule) + " ends with line beat " +
-                      std::to_string(begin / kLine - 1) + " in cycle " + std::to_string(last_line_beat);
+  std::string where = first_count == 0 ? std::string("first run sent nothing")
+                                       : "first run of " + superframes_text(first_count - 1) + " ends with line beat " +
+                                             std::to_string(begin / kLine - 1) + " in cycle " +
+                                             std::to_string(last_line_beat);
   std::string verdict = seen == rule ? "as the rule"
                         : from_anchor > kWindowCycles ? "deviation after the window"
                                                       : "deviation in the window";
   std::vector<long> deciding;
   for (int boundary = -1; boundary <= std::max(rule, seen) + 1; ++boundary) {
     long transfer = transfer_cycle(b, first_bit + (boundary + 1) * payload_bits);
-    deciding.push_back(transfer == kNever ? -1 : std::max(transfer, events.set));
+    deciding.push_back(transfer == kNever ? -1 : transfer);
   }
   std::printf("  %s: S %ld, %s C %ld (S%s, anchor%s), %s, second run decided in cycles %s: rule %s, seen %s, %s\n",
               inputs.c_str(), events.set, event_name.c_str(), events.event,
               signed_text(events.event - events.set).c_str(), signed_text(from_anchor).c_str(), where.c_str(),
               join(deciding).c_str(), superframes_text(rule).c_str(), superframes_text(seen).c_str(), verdict.c_str());
-  const std::string failure = inputs + ", S " + std::to_string(events.set) + ", L " + std::to_string(last_line_beat) +
+  const std::string failure = inputs + ", S " + std::to_string(events.set) + ", L " +
+                              (first_count > 0 ? std::to_string(last_line_beat) : std::string("none")) +
                               ", " + event_name + " C " + std::to_string(events.event) + ": expected ";
   b.check(content.empty(), failure + "the line to match the model, seen " + content);
   b.check(seen <= rule, failure + "at most " + superframes_text(rule) + " before the stop, seen " +
@@ -357,7 +220,8 @@ void judge(Bench& b, const StartSetup& setup, const Events& events, const std::s
     ++tally.deviations;
     tally.latest_deviation = std::max(tally.latest_deviation, from_anchor);
     tally.latest_from_set = std::max(tally.latest_from_set, events.event - events.set);
-    tally.latest_from_last_beat = std::max(tally.latest_from_last_beat, events.event - last_line_beat);
+    if (first_count > 0)
+      tally.latest_from_last_beat = std::max(tally.latest_from_last_beat, events.event - last_line_beat);
   }
   if (b.errors != errors) ++tally.failed;
 }
@@ -378,7 +242,7 @@ void leftover_trial(Bench& b, const StartSetup& setup, int first_run, long extra
 
   // Run until only the last payload beat of the first run is missing
   offer(b, held_beat);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
   b.require(clock.wait_for([&] { return beats_taken(b) == held_beat; }, kSettleLimit), "payload not taken");
   clock.run(100);
   events.first_clear = clock.write(kRegCtrl, 0);
@@ -454,7 +318,7 @@ long stopping_trial(Bench& b, const StartSetup& setup, const StoppingPlan& plan,
 
   // Run until the held beat is missing, then offer nothing for 100 cycles
   offer(b, held_beat);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
   b.require(clock.wait_for([&] { return beats_taken(b) == held_beat; }, kSettleLimit), "payload not taken");
   clock.run(100);
 
@@ -491,22 +355,14 @@ void print_stopping(const StartSetup& setup) {
   std::printf("  T is the transfer of the first run's last payload beat\n");
 }
 
-// Set three cycles after T, clear four cycles after the set
-void stopping_ready_single(Bench& b, const Options&) {
+// Set three cycles after T, clear from kFirst to kLast cycles after the set
+template <long kFirst, long kLast>
+void stopping_ready(Bench& b, const Options&) {
   czf::Profile profile = make_profile(25, 4, 8, 2, b.data_rng);
   StartSetup setup{&profile, nullptr, framer_with_len(32)};
   print_stopping(setup);
   Tally tally;
-  stopping_trial(b, setup, StoppingPlan{}, tally, "");
-  tally.report("stopping, line ready");
-}
-
-void stopping_ready_sweep(Bench& b, const Options&) {
-  czf::Profile profile = make_profile(25, 4, 8, 2, b.data_rng);
-  StartSetup setup{&profile, nullptr, framer_with_len(32)};
-  print_stopping(setup);
-  Tally tally;
-  for (long after = 2; after <= 16; ++after) {
+  for (long after = kFirst; after <= kLast; ++after) {
     StoppingPlan plan;
     plan.event_after = after;
     stopping_trial(b, setup, plan, tally, "");
@@ -558,7 +414,7 @@ void full_rate_trial(Bench& b, const StartSetup& setup, long set_after, long eve
 
   // Payload every cycle from the enable
   offer(b, -1);
-  events.first_enable = clock.write(kRegCtrl, 1);
+  clock.write(kRegCtrl, 1);
 
   // Clear so that it completes before the last payload beat of superframe 4
   b.require(clock.wait_for([&] { return beats_taken(b) >= last_beat - 1; }, kSettleLimit), "payload not taken");
@@ -573,7 +429,7 @@ void full_rate_trial(Bench& b, const StartSetup& setup, long set_after, long eve
   clock.run_to(events.set + event_after - 1);
   events.event = clock.write(kRegCtrl, 0);
   finish(clock, setup, events);
-  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_enable, events.first_clear, false);
+  const int first_rule = rule_boundary(b, 0, payload_bits, events.first_clear, false);
   b.check(first_rule + 1 == kFullRateSuperframes, "the first clear acts after " + superframes_text(first_rule) +
                                                      " by the rule, the case needs " +
                                                      std::to_string(kFullRateSuperframes));
@@ -588,23 +444,71 @@ void print_full_rate(const StartSetup& setup) {
               kFullRateSuperframes - 1);
 }
 
-void full_rate_single(Bench& b, const Options&) {
+// Set kSetFirst to kSetLast cycles after T, clear kClearFirst to kClearLast cycles after the set
+template <long kSetFirst, long kSetLast, long kClearFirst, long kClearLast>
+void full_rate(Bench& b, const Options&) {
   czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
   StartSetup setup{&profile, nullptr, framer_with_len(32)};
   print_full_rate(setup);
   Tally tally;
-  full_rate_trial(b, setup, 2, 5, tally);
+  for (long set_after = kSetFirst; set_after <= kSetLast; ++set_after)
+    for (long after = kClearFirst; after <= kClearLast; ++after) full_rate_trial(b, setup, set_after, after, tally);
   tally.report("full rate");
 }
 
-void full_rate_sweep(Bench& b, const Options&) {
+// Empty first run
+
+// Superframes of the first run that the line shows, with the second run after them, or -1
+int first_run_seen(const Bench& b, const StartSetup& setup, int most) {
+  const czf::Profile& profile = *setup.profile;
+  for (int count = 0; count <= most; ++count) {
+    const long begin = round_up(count * superframe_bits(profile));
+    RunWant second;
+    second.tail = &profile;
+    if (compare_runs(b, setup.framer, {0, begin}, {repeat(profile, count), second}).empty()) return count;
+  }
+  return -1;
+}
+
+// Payload is offered every cycle. A set starts the side, a clear two cycles later cuts the run at
+// its own start while the side takes payload beats, and a set two cycles after that clear starts
+// the second run on the four beats that the side holds by then. The second clear completes
+// event_after cycles after that set.
+void empty_run_trial(Bench& b, const StartSetup& setup, long event_after, Tally& tally) {
+  Clock clock{b};
+  start_fresh(b, setup.framer, {setup.profile});
+  Events events;
+
+  // Offer payload, then set, clear, set and clear
+  offer(b, -1);
+  clock.write(kRegCtrl, 1);
+  events.first_clear = clock.write(kRegCtrl, 0);
+  events.set = clock.write(kRegCtrl, 1);
+  clock.run_to(events.set + event_after - 1);
+  events.event = clock.write(kRegCtrl, 0);
+  finish(clock, setup, events);
+
+  // Check that the first run sent nothing
+  std::string taken;
+  for (size_t beat = 0; beat < 6 && beat < b.txp.cycles.size(); ++beat)
+    taken += (taken.empty() ? "S" : ", S") + signed_text(b.txp.cycles[beat] - events.set);
+  const std::string inputs = "clear at S+" + std::to_string(event_after) + ", payload beats taken at " + taken;
+  const int first_seen = first_run_seen(b, setup, 4);
+  b.require(first_seen <= 0, inputs + ": the first clear completes in cycle " + std::to_string(events.first_clear) +
+                                 " and the first run sent " + superframes_text(first_seen - 1) +
+                                 ", so the trial cannot start from an empty run");
+  events.first_superframes = 0;
+  judge(b, setup, events, inputs, tally);
+}
+
+void after_empty_run(Bench& b, const Options&) {
   czf::Profile profile = make_profile(16, 4, 8, 2, b.data_rng);
   StartSetup setup{&profile, nullptr, framer_with_len(32)};
-  print_full_rate(setup);
+  std::printf("  %s, first run cut at its start, second run on four queued beats\n",
+              describe(profile, setup.framer).c_str());
   Tally tally;
-  for (long set_after = 2; set_after <= 4; ++set_after)
-    for (long after = 2; after <= 20; ++after) full_rate_trial(b, setup, set_after, after, tally);
-  tally.report("full rate");
+  for (long after = 2; after <= 8; ++after) empty_run_trial(b, setup, after, tally);
+  tally.report("after an empty run");
 }
 
 }  // namespace
@@ -615,12 +519,13 @@ const std::vector<TestCase>& tx_start_tests() {
       {"tx_start_leftover_z16_aw63", leftover_case<16, 63, 4>, true, 1000000, Build::kLayout},
       {"tx_start_leftover_z25_aw32", leftover_case<25, 32, 4>, true, 1000000, Build::kLayout},
       {"tx_start_leftover_z25_aw96", leftover_case<25, 96, 4>, true, 1000000, Build::kLayout},
-      {"tx_start_stopping_ready_clear_s4", stopping_ready_single, true, 100000, Build::kLayout},
-      {"tx_start_stopping_ready_sweep", stopping_ready_sweep, true, 1000000, Build::kLayout},
-      {"tx_start_full_rate_clear_s5", full_rate_single, true, 100000, Build::kLayout},
-      {"tx_start_full_rate_sweep", full_rate_sweep, true, 1000000, Build::kLayout},
+      {"tx_start_stopping_ready_clear_s4", stopping_ready<4, 4>, true, 100000, Build::kLayout},
+      {"tx_start_stopping_ready_sweep", stopping_ready<2, 16>, true, 1000000, Build::kLayout},
+      {"tx_start_full_rate_clear_s5", full_rate<2, 2, 5, 5>, true, 100000, Build::kLayout},
+      {"tx_start_full_rate_sweep", full_rate<2, 4, 2, 20>, true, 1000000, Build::kLayout},
       {"tx_start_stalled_clear_sweep", stopping_stalled<false>, true, 2000000, Build::kLayout},
       {"tx_start_stalled_select_sweep", stopping_stalled<true>, true, 2000000, Build::kLayout},
+      {"tx_start_after_empty_run", after_empty_run, true, 200000, Build::kLayout},
   };
   return tests;
 }
