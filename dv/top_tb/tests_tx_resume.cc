@@ -538,9 +538,10 @@ std::string outcome_text(const LoadOutcome& outcome) {
 
 // Clear offset cycles from D, inside the load, then a set set_after cycles after the clear, or none
 // when set_after is negative. The clear may act at any boundary from the switch boundary up to the
-// one that the transfer rule gives. A set may cancel it, and must when it completes no later than
-// the transfer of the last payload bit before that boundary. Without a cancel the side stops and
-// starts a new run at the next line beat.
+// one that the transfer rule gives. A set before D must cancel it when the clear completes after
+// the transfer of the last payload bit before the switch boundary, and otherwise when the set
+// completes no later than the transfer of the last payload bit before the boundary of the clear.
+// Without a cancel the side stops and starts a new run at the next line beat.
 void load_sweep(Bench& b, const Plan& plan, const Calibration& calibration, const std::vector<long>& offsets,
                 long set_after, Sweep& result) {
   const czf::Profile& new_profile = *plan.new_profile;
@@ -561,21 +562,23 @@ void load_sweep(Bench& b, const Plan& plan, const Calibration& calibration, cons
 
     // Find the outcome that the transfer rule gives without the window
     const int rule = rule_boundary(b, where.new_base, new_payload, c, false) + 1;
-    const bool cancels = rule > 0 && s <= transfer_cycle(b, where.new_base + rule * new_payload - 1);
+    const bool must_resume = set && c > transfer_cycle(b, where.new_base - 1);
+    const bool cancels = must_resume || (rule > 0 && s <= transfer_cycle(b, where.new_base + rule * new_payload - 1));
     const LoadOutcome by_rule{true, set && cancels ? -1 : rule};
 
     // Judge the line
     const LoadOutcome seen = load_outcome(b, plan, where, rule + 8, set);
     bool ok = seen.fits && (seen.stopped < 0 || seen.stopped <= rule);
     if (ok && set && seen.stopped > 0)
-      ok = s > transfer_cycle(b, where.new_base + seen.stopped * new_payload - 1);
+      ok = !must_resume && s > transfer_cycle(b, where.new_base + seen.stopped * new_payload - 1);
     const bool deviates = !seen.fits || seen.stopped != by_rule.stopped;
     result.add(ok, deviates, c - d);
     std::printf("  %s: rule %s, seen %s%s\n", inputs.c_str(), outcome_text(by_rule).c_str(), outcome_text(seen).c_str(),
                 ok ? (deviates ? ", inside the window" : "") : ", which breaks the rule");
-    const std::string allowed = set ? "no stop, or a stop after at most " + std::to_string(rule) +
-                                          " new superframes that the set does not cancel"
-                                    : "a stop after at most " + std::to_string(rule) + " new superframes";
+    const std::string allowed = must_resume ? std::string("no stop")
+                                : set       ? "no stop, or a stop after at most " + std::to_string(rule) +
+                                            " new superframes that the set does not cancel"
+                                            : "a stop after at most " + std::to_string(rule) + " new superframes";
     b.check(ok, inputs + ": expected " + allowed + ", seen " + outcome_text(seen));
   }
   result.report();
