@@ -59,7 +59,7 @@ make ci
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the full-size and the layout configuration |
 | `make elab` | Yosys reads the whole design (layout configuration) and fails on a latch, a combinational loop, or an undriven or multiply driven net |
-| `make test` | Default code check, model self-checks, the core testbench at full size and in the reduced configuration of its layout (`make test-core-reduced`, two lanes, Z_MAX 16), the transmit, framer (with the hunt group of its layout, `make test-hunt-group`, and again in the layout configuration, `make test-framer-layout`), output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*`, 23 transmit boundary cases `tx_boundary_*` on stops, switches and cancelled stops against the boundary rule, receive hold cases `rx_hold_*` (also in the full-size build), probes of resets, switches and validation, 18 control-plane cases `ctrl_*` on registers, validation, selects, interrupts and statistics, and datapath boundary cases `data_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
+| `make test` | Default code check, model self-checks, the core testbench at full size and in the reduced configuration of its layout (`make test-core-reduced`, two lanes, Z_MAX 16), the transmit, framer (with the hunt group of its layout, `make test-hunt-group`, and again in the layout configuration, `make test-framer-layout`), output and statistics testbenches, and the top-level testbench on the layout build (`make test-top-layout`, two cores, Z_MAX 64, with 15 seeded stress cases `stress_*`, transmit stop cases `tx_stops_*`, 23 transmit boundary cases `tx_boundary_*` on stops, switches and cancelled stops against the boundary rule, 11 transmit start cases `tx_start_*` and 7 transmit resume cases `tx_resume_*` on the windows after a start and after a switch end, receive hold cases `rx_hold_*` (also in the full-size build), probes of resets, switches and validation, 18 control-plane cases `ctrl_*` on registers, validation, selects, interrupts and statistics, and datapath boundary cases `data_*`) and the full-size build (`make test-top`, six cores, Z_MAX 256) |
 | `make coverage` | Every suite of `make test` on coverage builds, then line, branch and named cover point figures, failing under 90% ([doc/coverage.rst](doc/coverage.rst)) |
 | `make formal` | SymbiYosys proofs of dispatcher ownership and block order, core scoreboard and Q buffer occupancy, output release order, progress and read steps under backpressure, codeword flow and its latency at the smallest profile, and the profile-switch drain, 17 jobs ([doc/formal.rst](doc/formal.rst)) |
 | `make formal-chain` | Codeword flow from the dispatcher input with the LLRs of one codeword marked, bounded at depth 18, runs starting at a beat boundary (outside CI, about 11 minutes) |
@@ -292,15 +292,27 @@ Each line is a failing test, a missed target or a part not yet built or run.
   receive side, and none checks at which superframe a disable or a select in
   lock takes effect against the cycle rules of the interface specification
   (`mode_rx_enable_toggle` accepts any whole-superframe prefix).
-- Transmit boundary rule (interface specification, Transmit path), parts no
-  top-level case checks: the split in the transfer cycle itself (a clear acts
-  at the boundary, a select at the one after), the start of a run with
-  payload taken before the set, and the resume after a switch. The unit
-  testbench checks the same thresholds at the transmit unit's inputs
-  (`boundary_sweep`, `make test-tx`). The stress check of cancelled clears
-  (`stress_tx_switch_*`) cannot see a stop where the line and the payload both
-  end on a beat boundary, and does not require a stop next to a run start or
-  a switch.
+- Transmit boundary rule (interface specification, Transmit path): no
+  top-level case checks the split in the transfer cycle itself (a clear acts
+  at the boundary, a select at the one after). The unit testbench checks it
+  at the transmit unit's inputs (`boundary_sweep`, `make test-tx`). The two
+  windows after a start and after a switch end are checked by the
+  `tx_start_*` and `tx_resume_*` cases (`make test-top-layout`) and by
+  `start_window_sweep` and `resume_window_sweep` (`make test-tx`), not by a
+  proof. The latest clear that departed from the transfer rule completed
+  four cycles after the set (`tx_start_after_empty_run`) and one cycle after
+  the switch end (`tx_resume_clear_loaded_beats`), the ends of the windows.
+  For a set while the side is still stopping with the line stalled, the end
+  of the start window rests on reading the RTL. There the latest departure
+  in the committed cases came 45 cycles before the last line beat
+  (`tx_start_stalled_clear_sweep`), and one cycle after it in a unit probe
+  that is not part of the suite. The top-level cases sweep clears in the
+  switch window from the last line beat of the old profile on, not between
+  the select and that beat, and the unit sweeps start their requests at the
+  switch end. The stress check of
+  cancelled clears (`stress_tx_switch_*`) cannot see a stop where the line
+  and the payload both end on a beat boundary, and does not require a stop
+  next to a run start or a switch.
 - The address checks of the RAM wrapper fire in the first power-up cycle of
   the top-level builds, because the Q buffer pointers hold random values
   until the first clock edge in reset. The top-level testbench counts no
