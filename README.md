@@ -318,10 +318,8 @@ Each line is a failing test, a missed target or a part not yet built or run.
   until the first clock edge in reset. The top-level testbench counts no
   assertion in the first two power-up cycles and says how many it saw.
 - CI time: `.ci/run` on a clean clone of this tree, with an empty compiler
-  cache and an empty HOME, took 2,197 s on this 8-core machine while layouts
-  and a gate-level run shared it. The tree before the transmit boundary and
-  `rx_held` changes took 1,000 s with the machine to itself, and this tree
-  has not been timed alone. Both miss the ten minutes that CI aims at.
+  cache and an empty HOME, took 985 s on this 8-core machine with no other
+  work running. That misses the ten minutes that CI aims at.
   `make test-top-long` (about 19 minutes) runs outside CI, and its four
   cases pass on this RTL.
 - `make elab` reads the whole design in the layout configuration. The
